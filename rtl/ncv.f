@@ -1,0 +1,18 @@
+rtl/ncv_pkg.sv
+rtl/ncv_lsu_pkg.sv
+rtl/ncv_rst_sync.sv
+rtl/ncv_secded_enc.sv
+rtl/ncv_secded_dec.sv
+rtl/ncv_ram_1r1w.sv
+rtl/ncv_dispatch.sv
+rtl/ncv_rename.sv
+rtl/ncv_rob.sv
+rtl/ncv_issue.sv
+rtl/ncv_vrf.sv
+rtl/ncv_ialu.sv
+rtl/ncv_fpu.sv
+rtl/ncv_perm.sv
+rtl/ncv_agu.sv
+rtl/ncv_mem.sv
+rtl/ncv_ras.sv
+rtl/ncv_top.sv
