@@ -1,6 +1,7 @@
 rtl/ncv_pkg.sv
 rtl/ncv_lsu_pkg.sv
 rtl/ncv_rst_sync.sv
+rtl/ncv_secded_pkg.sv
 rtl/ncv_secded_enc.sv
 rtl/ncv_secded_dec.sv
 rtl/ncv_ram_1r1w.sv

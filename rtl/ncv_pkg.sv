@@ -835,6 +835,19 @@ package ncv_pkg;
     return flush.valid && (flush.all || !rob_older(id, flush.rob_id));
   endfunction
 
+  // Destination (or store data) registers an instruction allocates or
+  // reads: nf + 1 fields of EMUL registers for memory forms
+  function automatic logic [3:0] uop_vd_nregs(uop_t uop);
+    logic [3:0] per_field;
+    logic [6:0] total;
+    per_field = emul_nregs(uop.vd.emul);
+    if (uop.fu == FuLoad || uop.fu == FuStore) begin
+      total = 7'(per_field) * (7'(uop.mem.nf) + 7'd1);
+      return (total > 7'(MaxGroup)) ? 4'(MaxGroup) : total[3:0];
+    end
+    return per_field;
+  endfunction
+
   function automatic queue_e fu_queue(fu_e fu);
     case (fu)
       FuMul, FuFpu:     return QueueMulFp;
