@@ -1,0 +1,549 @@
+==========================================
+nanchang-vpu Interface Specification
+==========================================
+
+1 Overview
+==========
+
+nanchang-vpu is a RISC-V V 1.0 vector unit with VLEN 512 and ELEN 64 that sits
+beside one host core. The host decodes vector instructions, executes
+``vset{i}vl{i}`` itself and dispatches every other vector instruction to the
+unit together with its scalar operands, vtype, vl, vstart and rounding modes.
+Instructions are dispatched speculatively. The host later commits each one in
+program order, or kills everything younger than a branch tag. The unit reports
+a completion for every instruction, in program order, with its exception
+status, accrued flags and scalar result. Vector memory traffic leaves on one
+AXI4 master port after translation through the host MMU. Error reporting and
+the watchdog limit sit behind an APB slave.
+
+Every port belongs to the one clock ``clk_i``. The unit is specified for
+400 MHz.
+
+2 Parameters
+============
+
+The top level ``ncv_top`` takes the configuration struct and the port structs
+as parameters. The defaults are declared in ``ncv_pkg``, and only the default
+configuration is supported.
+
+.. list-table:: Top-level parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Content
+   * - ``Cfg``
+     - ``NcvCfg``
+     - VLEN 512, ELEN 64, 4 lanes, XLEN 64, 32/64 registers, 32 ROB entries,
+       4 checkpoints, 4 x 8 issue entries, 48 read and 16 write IDs,
+       16 TLB entries, 64-beat load and store buffers, 512-entry store address
+       queue, 56-bit physical address
+   * - ``dispatch_req_t``
+     - ``ncv_dispatch_req_t``
+     - Dispatch payload (section 4)
+   * - ``cmpl_t``
+     - ``ncv_cmpl_t``
+     - Completion payload (section 6)
+   * - ``mmu_req_t``, ``mmu_rsp_t``
+     - ``ncv_mmu_req_t``, ``ncv_mmu_rsp_t``
+     - Translation request and response (section 7)
+   * - ``axi_req_t``, ``axi_rsp_t``
+     - ``ncv_axi_req_t``, ``ncv_axi_rsp_t``
+     - AXI4 master channels (section 8)
+   * - ``apb_req_t``, ``apb_rsp_t``
+     - ``ncv_apb_req_t``, ``ncv_apb_rsp_t``
+     - APB slave (section 9)
+
+3 Ports
+=======
+
+The following table lists every port of ``ncv_top``.
+
+.. list-table:: Port list
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width or type
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Unit reset, active low, asynchronous assertion
+   * - ``axi_rst_ni``
+     - in
+     - 1
+     - Reset of the AXI ID quarantine state, asserted together with the
+       interconnect's reset
+   * - ``dispatch_valid_i``
+     - in
+     - 1
+     - Dispatch request valid
+   * - ``dispatch_ready_o``
+     - out
+     - 1
+     - Dispatch request accepted when high with valid
+   * - ``dispatch_req_i``
+     - in
+     - ``dispatch_req_t``
+     - Instruction and operands
+   * - ``commit_i``
+     - in
+     - 1
+     - Commit the oldest reported, uncommitted instruction
+   * - ``kill_valid_i``
+     - in
+     - 1
+     - Kill request
+   * - ``kill_all_i``
+     - in
+     - 1
+     - With ``kill_valid_i``: kill every uncommitted instruction
+   * - ``kill_tag_i``
+     - in
+     - 2
+     - With ``kill_valid_i`` and not ``kill_all_i``: branch tag to kill from
+   * - ``resolve_valid_i``
+     - in
+     - 1
+     - Branch resolved as predicted
+   * - ``resolve_tag_i``
+     - in
+     - 2
+     - Tag of the resolved branch
+   * - ``cmpl_valid_o``
+     - out
+     - 1
+     - Completion valid
+   * - ``cmpl_ready_i``
+     - in
+     - 1
+     - Completion taken when high with valid
+   * - ``cmpl_o``
+     - out
+     - ``cmpl_t``
+     - Completion payload
+   * - ``mmu_req_valid_o``
+     - out
+     - 1
+     - Translation request valid
+   * - ``mmu_req_ready_i``
+     - in
+     - 1
+     - Translation request taken
+   * - ``mmu_req_o``
+     - out
+     - ``mmu_req_t``
+     - Virtual page, access type, miss slot
+   * - ``mmu_rsp_valid_i``
+     - in
+     - 1
+     - Translation response valid (no backpressure)
+   * - ``mmu_rsp_i``
+     - in
+     - ``mmu_rsp_t``
+     - Physical page, page size, permissions, fault
+   * - ``tlb_flush_i``
+     - in
+     - 1
+     - Invalidate every micro-TLB entry
+   * - ``axi_req_o``
+     - out
+     - ``axi_req_t``
+     - AXI4 AW, W, AR channels and B, R ready
+   * - ``axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - AXI4 B, R channels and AW, W, AR ready
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB request
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - APB response
+   * - ``ras_irq_o``
+     - out
+     - 1
+     - RAS interrupt, level, high while an enabled status bit is set
+   * - ``mem_idle_o``
+     - out
+     - 1
+     - Memory idle (section 10)
+
+4 Dispatch
+==========
+
+An instruction is transferred when ``dispatch_valid_i`` and
+``dispatch_ready_o`` are both high at a clock edge. The host must hold the
+payload stable while valid is high and ready is low. The unit accepts at most
+one instruction per cycle. ``dispatch_ready_o`` is low during reset and until
+the register file has been cleared, 32 cycles after reset.
+
+.. list-table:: Dispatch payload (``ncv_dispatch_req_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``insn``
+     - 32
+     - Instruction word (major opcode OP-V, LOAD-FP or STORE-FP)
+   * - ``rs1``
+     - 64
+     - x[rs1], or f[rs1] for .vf forms (FP32 values NaN-boxed as the host
+       holds them)
+   * - ``rs2``
+     - 64
+     - x[rs2] (stride of strided memory forms)
+   * - ``vtype``
+     - 9
+     - {vill, vma, vta, vsew[2:0], vlmul[2:0]} from the host's vtype CSR
+   * - ``vl``
+     - 10
+     - vl CSR
+   * - ``vstart``
+     - 9
+     - vstart CSR
+   * - ``frm``
+     - 3
+     - frm CSR
+   * - ``vxrm``
+     - 2
+     - vxrm CSR
+   * - ``tags``
+     - 4
+     - Checkpoint tag set
+
+Every instruction that survives to completion is reported exactly once, in
+program order, so the host matches each completion to its oldest unreported
+surviving instruction. The ROB index in the completion is the entry the
+instruction occupied. Indices are given in rename order, modulo 32, and after
+a kill the sequence continues from the oldest discarded entry.
+
+The unit decodes and checks every instruction. An illegal instruction
+completes with cause 2 and has no other effect. The legality rules are those
+of the RISC-V V extension 1.0 (sections 3 to 7 and the instruction
+descriptions), with these choices of the implementation.
+
+* Half-precision FP (SEW 16 with an FP opcode) and SEW 8 FP are illegal.
+* An FP instruction that rounds is illegal when ``frm`` is 5, 6 or 7.
+* ``vset{i}vl{i}`` encodings are illegal in the unit.
+* Encodings of later extensions (Zvfh, Zvbb, Zvfbfwma) are illegal.
+* The checks that the V extension leaves to the implementation for vstart
+  (instructions that require vstart = 0) raise cause 2.
+
+An instruction with vl = 0 or vstart >= vl allocates no register, writes no
+vector register and completes with vstart 0. Scalar results are still
+returned: ``vmv.x.s`` and ``vfmv.f.s`` return element 0 of vs2 whatever vl is,
+``vcpop.m`` returns 0 and ``vfirst.m`` returns all ones. Whole-register loads,
+stores and moves ignore vl. Agnostic tail and inactive elements are written
+with all ones. Mask destinations are always tail-agnostic.
+
+5 Commit, kill and resolve
+==========================
+
+5.1 Branch tags
+---------------
+
+The host has four branch tags. On the first vector instruction after it
+predicts one or more branches, it sets the bit of each of their tags in the
+dispatch tag set. The unit stores the one rename snapshot taken before that
+instruction in every checkpoint named. The host reuses a tag only after it has
+resolved or killed it.
+
+5.2 Operations
+--------------
+
+The following table gives the effect of each host operation.
+
+.. list-table:: Host operations
+   :header-rows: 1
+
+   * - Operation
+     - Inputs
+     - Effect
+   * - Commit
+     - ``commit_i``
+     - Commits the oldest instruction that has been reported and not yet
+       committed. A commit with no such instruction is a host error.
+   * - Kill by tag
+     - ``kill_valid_i``, ``kill_tag_i``
+     - Discards the instruction that opened tag T and every younger
+       instruction, restores the rename map from checkpoint T and frees
+       checkpoint T and every younger checkpoint.
+   * - Kill all
+     - ``kill_valid_i``, ``kill_all_i``
+     - Discards every uncommitted instruction and frees every checkpoint.
+   * - Resolve
+     - ``resolve_valid_i``, ``resolve_tag_i``
+     - Frees checkpoint T. The instructions that carried T are unaffected.
+
+A kill discards the instruction's register writes, its pending loads and its
+buffered store data. Its AXI read IDs are reclaimed only when their responses
+arrive (section 8.3). A discarded instruction is never reported.
+
+5.3 Commit of an instruction with an exception
+----------------------------------------------
+
+Reporting stops after an instruction whose completion carries an exception, a
+hardware error or a trimmed vl, and resumes only when the host commits or
+kills it. Committing such an instruction keeps its partial state (elements
+below the reported vstart, or the trimmed vl elements), restores the rename
+map from the committed state and discards every younger instruction. Every
+instruction dispatched up to and including the cycle of that commit is
+discarded, and the host redispatches them afterwards with the new vstart or
+vl.
+
+6 Completion
+============
+
+Completions are reported in program order on a valid-ready interface. An
+instruction is reported only after its last vector register read and its last
+vector register write, and once no exception can still arise for it. A store
+is reported once every element is translated and all its data and addresses
+are buffered. Nothing of a store reaches AXI before it is committed.
+
+.. list-table:: Completion payload (``ncv_cmpl_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``rob_idx``
+     - 5
+     - ROB index of the instruction
+   * - ``exc``
+     - 1
+     - Exception or hardware error
+   * - ``cause``
+     - 5
+     - 2 illegal instruction, 5 load access fault, 7 store access fault,
+       13 load page fault, 15 store page fault, 19 hardware error
+   * - ``vstart``
+     - 9
+     - Element index of the fault when ``exc`` is set, otherwise 0
+   * - ``vl_trim``
+     - 1
+     - Fault-only-first load trimmed vl
+   * - ``vl``
+     - 10
+     - New vl when ``vl_trim`` is set
+   * - ``fflags``
+     - 5
+     - FP flags raised by this instruction (NV, DZ, OF, UF, NX)
+   * - ``vxsat``
+     - 1
+     - Fixed-point saturation raised by this instruction
+   * - ``hw_err``
+     - 1
+     - Hardware error (cause 19)
+   * - ``scalar_valid``
+     - 1
+     - ``scalar`` holds a result for x[rd] or f[rd]
+   * - ``scalar``
+     - 64
+     - Scalar result (FP32 results NaN-boxed)
+
+The host accrues ``fflags`` and ``vxsat`` into its CSRs when it commits the
+instruction. A hardware error is reported when an instruction consumed a word
+whose SECDED check found a double-bit error. Its destination is committed
+poisoned. When the poisoned word supplied an address, index or mask bit of a
+memory access, the element is handled as a fault with cause 19: no AXI
+transaction is sent for it and vstart is its index.
+
+7 Translation
+=============
+
+The unit translates through a 16-entry micro-TLB. A miss sends a request to
+the host MMU on a valid-ready interface. Up to two misses are outstanding, one
+per slot. Responses return on ``mmu_rsp_valid_i`` without backpressure, in any
+order, each naming its slot.
+
+.. list-table:: MMU request (``ncv_mmu_req_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``vpn``
+     - 52
+     - Virtual page number (virtual address bits 63:12)
+   * - ``store``
+     - 1
+     - Write access
+   * - ``slot``
+     - 1
+     - Miss slot
+
+.. list-table:: MMU response (``ncv_mmu_rsp_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``slot``
+     - 1
+     - Miss slot of the request
+   * - ``ppn``
+     - 44
+     - Physical page number (bits 55:12). For 2 MiB and 1 GiB pages the
+       low bits are ignored.
+   * - ``size``
+     - 2
+     - 0 4 KiB, 1 2 MiB, 2 1 GiB
+   * - ``perm_r``, ``perm_w``
+     - 2
+     - Granted read and write permission
+   * - ``fault``
+     - 2
+     - 0 none, 1 page fault, 2 access fault
+
+A response with a fault is not entered in the TLB. An access without the
+granted permission is a page fault. ``tlb_flush_i`` invalidates every entry in
+the cycle it is high. A response to a request issued before a flush is still
+used for its parked element, but is not entered in the TLB.
+
+8 AXI4 master
+=============
+
+8.1 Transactions
+----------------
+
+The port is 256 bits wide with a 56-bit address. Every transaction is an INCR
+burst of one to four 32-byte beats (AxSIZE 5), aligned so that it never
+crosses a 128-byte boundary or a 4 KiB page. Partial beats carry byte strobes.
+AxCACHE, AxPROT, AxQOS and AxLOCK are driven as 0.
+
+Reads take ARID 0 to 47 from a free pool. Writes take AWID 0 to 15. A read
+ID is not reused until its response has arrived, including after a kill.
+Responses on different IDs may return in any order and interleave on R.
+
+8.2 Ordering
+------------
+
+Loads and stores are ordered as the RISC-V V extension requires for one hart.
+Elements of one instruction may be accessed in any order, except that ordered
+indexed stores reach memory in element order.
+
+.. list-table:: Requests on one address
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Load younger than a store to an overlapping byte
+     - The load request waits until the store's write has its B response,
+       or the write has timed out (then the order is not guaranteed and the
+       time-out is logged).
+   * - Load younger than a store with an element not yet translated
+     - The load request waits until every element of the store is
+       translated.
+   * - Store younger than a load
+     - The store is written only after commit, so after the load's data was
+       returned.
+   * - Two writes to overlapping bytes (repeated scatter addresses, adjacent
+       stores sharing a block)
+     - The later write is sent on the AWID of the earlier outstanding write,
+       so AXI same-ID ordering applies them in program order. A write that
+       overlaps outstanding writes on two or more AWIDs is held until at most
+       one of them is still outstanding.
+   * - Two loads to one address
+     - No order between them is guaranteed or needed.
+
+8.3 Errors and the watchdog
+---------------------------
+
+RRESP SLVERR or DECERR makes the lowest active element of that beat a load
+access fault (cause 5), precise, with vstart at that element. BRESP SLVERR or
+DECERR cannot be precise, because the store has committed. It is logged in the
+RAS block and raises the interrupt if enabled.
+
+Every outstanding ID is aged by the watchdog. Its limit is an APB register.
+An expired read faults its element as a load access fault if the instruction
+is still live. An expired write is logged with its address, and the loads it
+held are released. Either way the ID is quarantined and a late response only
+frees it. A response whose ID is free is dropped and counted as unexpected.
+A response for an ID that is draining after a kill is dropped and frees the
+ID.
+
+9 APB and RAS registers
+=======================
+
+The RAS block is an APB slave with 32-bit data. It accepts an access from the
+first cycle after reset. Accesses take two cycles (no wait states) and an
+access to an unmapped address returns PSLVERR. The register map is given in
+the RAS register table of this specification and in the C header
+``sw/ncv_ras_regs.h``.
+
+10 Interrupt and memory idle
+============================
+
+``ras_irq_o`` is high while any enabled RAS status bit is set.
+
+``mem_idle_o`` is high when no AXI transaction of the unit is outstanding,
+except quarantined ones, and no committed store has data still in the store
+buffer. It goes low in the cycle a store is committed and stays low until the
+store's last write has received its B response or been quarantined. The host
+uses it for fences and before a unit-only reset.
+
+11 Reset
+========
+
+``rst_ni`` resets the whole unit except the AXI ID quarantine state.
+Its assertion is asynchronous and its release is synchronized inside the
+unit. While it is asserted every valid and ready output is low, and no port
+accepts a transfer. After release, the APB port accepts an access in the
+first cycle. Dispatch waits until the register file has been cleared.
+
+``axi_rst_ni`` resets the quarantine state of the AXI IDs. It must be asserted
+together with the reset of the interconnect. A unit reset alone is allowed
+only while ``mem_idle_o`` is high, which the host reaches with kill-all and by
+waiting. Quarantined IDs then stay out of the pool across the unit reset until
+their late responses arrive, so a late response can never be taken for a new
+transaction.
+
+The host and the MMU drop everything outstanding with the unit at a unit
+reset. A response on R or B that is offered during reset waits, because
+``r_ready`` and ``b_ready`` are low.
+
+12 Concurrent requests
+======================
+
+The following table states the outcome wherever two requests can meet on one
+resource in one cycle.
+
+.. list-table:: Concurrent requests
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Commit and kill in one cycle
+     - The commit applies first. The host never kills the instruction it
+       commits in the same cycle.
+   * - Dispatch in the cycle of a kill or kill-all
+     - The instruction dispatched in the kill cycle is younger than the kill
+       and survives.
+   * - Kill or resolve of a tag held only by an instruction not yet renamed
+     - Acts on it there. A kill discards it and every instruction after it.
+       A resolve clears the tag from its tag set.
+   * - Kill or resolve of a tag that no instruction holds
+     - No effect.
+   * - Commit of an instruction with an exception, and dispatch in that cycle
+     - The dispatched instruction is discarded.
+   * - Same-address store and load
+     - Section 8.2.
+   * - Repeated scatter addresses
+     - Written in element order on one AWID (section 8.2).
+   * - Response for a free ID
+     - Dropped and counted as unexpected.
+   * - Response for a draining ID
+     - Dropped, the ID becomes free.
+   * - Response for a quarantined ID
+     - Dropped and counted as late, the ID becomes free.
+   * - TLB flush with a miss outstanding
+     - The response completes the parked element but is not entered.
