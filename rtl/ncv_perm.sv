@@ -6,33 +6,928 @@
 module ncv_perm
   import ncv_pkg::*;
 #(
-  parameter ncv_cfg_t Cfg = NcvCfg
+    parameter ncv_cfg_t Cfg = NcvCfg
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Instruction from the permute queue
-  input  logic                     uop_valid_i,
-  output logic                     uop_ready_o,
-  input  ruop_t                    uop_i,
+    // Instruction from the permute queue
+    input  logic  uop_valid_i,
+    output logic  uop_ready_o,
+    input  ruop_t uop_i,
 
-  // VRF read ports (sources, old destination)
-  output logic [1:0]               rd_valid_o,
-  output vrf_rd_req_t [1:0]        rd_req_o,
-  input  logic [1:0]               rd_gnt_i,
-  input  logic [1:0]               rd_rsp_valid_i,
-  input  vrf_rd_rsp_t [1:0]        rd_rsp_i,
+    // VRF read ports (sources, old destination)
+    output logic        [1:0] rd_valid_o,
+    output vrf_rd_req_t [1:0] rd_req_o,
+    input  logic        [1:0] rd_gnt_i,
+    input  logic        [1:0] rd_rsp_valid_i,
+    input  vrf_rd_rsp_t [1:0] rd_rsp_i,
 
-  // VRF write port
-  output logic                     wr_valid_o,
-  input  logic                     wr_ready_i,
-  output vrf_wr_req_t              wr_o,
+    // VRF write port
+    output logic        wr_valid_o,
+    input  logic        wr_ready_i,
+    output vrf_wr_req_t wr_o,
 
-  // Status to the ROB
-  output logic                     status_valid_o,
-  output status_t                  status_o,
+    // Status to the ROB
+    output logic    status_valid_o,
+    output status_t status_o,
 
-  input  flush_t                   flush_i
+    input flush_t flush_i
 );
+
+  localparam int unsigned PortSrc = 0;
+  localparam int unsigned PortOld = 1;
+  localparam int unsigned WrDepth = 2;
+  localparam int unsigned CursorW = 7;
+  localparam int unsigned ByteAddrW = BeatIdxW + $clog2(BeatBytes);
+  localparam int unsigned LaneBytes = LaneBits / 8;
+  localparam logic signed [CursorW-1:0] CursorOne = CursorW'(1);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StMask,
+    StSlidePrime,
+    StSlide,
+    StMoveToScalar,
+    StMoveToVector,
+    StRedInit,
+    StRedAccumulate,
+    StRedFold,
+    StRedFinal,
+    StRedWrite,
+    StDone
+  } state_e;
+
+  typedef enum logic [2:0] {
+    SelFunnel,
+    SelOld,
+    SelOnes,
+    SelZero,
+    SelScalar,
+    SelAccumulator
+  } byte_sel_e;
+
+  typedef struct packed {
+    logic                 valid;
+    preg_t [MaxGroup-1:0] preg;
+    beat_idx_t            first;
+    beat_idx_t            last;
+  } read_job_t;
+
+  // --------------------------------------------------------------------------
+  // Instruction register
+  // --------------------------------------------------------------------------
+
+  state_e                     state_q;
+  perm_op_e                   op_q;
+  rob_id_t                    rob_id_q;
+  eew_e                       sew_q;
+  logic                       masked_q;
+  logic                       vta_q;
+  logic                       vma_q;
+  logic                       vd_read_q;
+  vl_t                        vl_q;
+  elem_idx_t                  vstart_q;
+  vl_t                        vlmax_q;
+  vl_t                        offset_q;
+  xlen_t                      scalar_q;
+  preg_t       [MaxGroup-1:0] vd_preg_q;
+  beat_idx_t                  last_beat_q;
+  logic        [    Vlen-1:0] mask_q;
+  logic                       poison_q;
+
+  // Slide window
+  logic signed [ CursorW-1:0] cursor_q;
+  logic        [         4:0] shift_q;
+  beat_t                      window_q;
+  lane_mask_t                 window_poison_q;
+  beat_idx_t                  beat_q;
+
+  // Reduction
+  beat_t                      acc_q;
+  beat_t                      init_q;
+  logic                       half_q;
+  logic        [         2:0] fold_q;
+  logic                       acc_poison_q;
+
+  logic        [         1:0] mask_beat_q;
+
+  read_job_t   [         1:0] src_jobs_q;
+  read_job_t   [         1:0] old_jobs_q;
+
+  // Decode of the op
+  logic                       is_slide_up;
+  logic                       is_slide_down;
+  logic                       is_slide1;
+  logic                       is_fp_scalar;
+  logic                       is_reduction;
+  logic                       is_widening_red;
+
+  always_comb begin
+    is_slide_up = op_q inside {PermSlideup, PermSlide1up, PermFslide1up};
+    is_slide_down = op_q inside {PermSlidedown, PermSlide1down, PermFslide1down};
+    is_slide1 = op_q inside {PermSlide1up, PermSlide1down, PermFslide1up, PermFslide1down};
+    is_fp_scalar = op_q inside {PermFslide1up, PermFslide1down, PermFmvSF};
+    is_reduction    = op_q inside {PermRedsum, PermRedand, PermRedor, PermRedxor,
+                                   PermRedminu, PermRedmin, PermRedmaxu, PermRedmax,
+                                   PermWredsumu, PermWredsum};
+    is_widening_red = op_q inside {PermWredsumu, PermWredsum};
+  end
+
+  // --------------------------------------------------------------------------
+  // Read streams
+  // --------------------------------------------------------------------------
+
+  logic              abort;
+  logic        [1:0] job_ready;
+  logic        [1:0] data_valid;
+  logic        [1:0] data_ready;
+  vrf_rd_rsp_t [1:0] data;
+
+  assign abort = (state_q != StIdle) && flush_hits(flush_i, rob_id_q);
+
+  ncv_perm_rdstream u_src_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort),
+      .job_valid_i   (src_jobs_q[0].valid),
+      .job_ready_o   (job_ready[PortSrc]),
+      .job_preg_i    (src_jobs_q[0].preg),
+      .job_first_i   (src_jobs_q[0].first),
+      .job_last_i    (src_jobs_q[0].last),
+      .rd_valid_o    (rd_valid_o[PortSrc]),
+      .rd_req_o      (rd_req_o[PortSrc]),
+      .rd_gnt_i      (rd_gnt_i[PortSrc]),
+      .rd_rsp_valid_i(rd_rsp_valid_i[PortSrc]),
+      .rd_rsp_i      (rd_rsp_i[PortSrc]),
+      .data_valid_o  (data_valid[PortSrc]),
+      .data_ready_i  (data_ready[PortSrc]),
+      .data_o        (data[PortSrc])
+  );
+
+  ncv_perm_rdstream u_old_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort),
+      .job_valid_i   (old_jobs_q[0].valid),
+      .job_ready_o   (job_ready[PortOld]),
+      .job_preg_i    (old_jobs_q[0].preg),
+      .job_first_i   (old_jobs_q[0].first),
+      .job_last_i    (old_jobs_q[0].last),
+      .rd_valid_o    (rd_valid_o[PortOld]),
+      .rd_req_o      (rd_req_o[PortOld]),
+      .rd_gnt_i      (rd_gnt_i[PortOld]),
+      .rd_rsp_valid_i(rd_rsp_valid_i[PortOld]),
+      .rd_rsp_i      (rd_rsp_i[PortOld]),
+      .data_valid_o  (data_valid[PortOld]),
+      .data_ready_i  (data_ready[PortOld]),
+      .data_o        (data[PortOld])
+  );
+
+  // --------------------------------------------------------------------------
+  // Write queue
+  // --------------------------------------------------------------------------
+
+  logic                                wr_push;
+  logic                                wr_space;
+  vrf_wr_req_t                         wr_entry;
+  logic        [$clog2(WrDepth+1)-1:0] wr_count;
+
+  ncv_fifo #(
+      .Depth(WrDepth),
+      .T    (vrf_wr_req_t)
+  ) u_write_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (abort),
+      .push_valid_i(wr_push),
+      .push_ready_o(wr_space),
+      .push_data_i (wr_entry),
+      .pop_valid_o (wr_valid_o),
+      .pop_ready_i (wr_ready_i),
+      .pop_data_o  (wr_o),
+      .count_o     (wr_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Accept
+  // --------------------------------------------------------------------------
+
+  logic            accept;
+  logic      [3:0] group_regs;
+  beat_idx_t       group_last;
+  vl_t             uop_vlmax;
+  vl_t             uop_offset;
+  logic            uop_up;
+  logic            uop_reduction;
+  logic            uop_to_scalar;
+  logic            uop_to_vector;
+
+  assign uop_ready_o = (state_q == StIdle);
+  assign accept      = uop_valid_i && uop_ready_o && !flush_hits(flush_i, uop_i.rob_id);
+
+  always_comb begin
+    automatic perm_op_e       op = perm_op_e'(uop_i.uop.op);
+    automatic logic     [3:0] log2_vlmax;
+
+    group_regs = emul_nregs(uop_i.uop.lmul);
+    uop_reduction = op inside {PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu,
+                               PermRedmin, PermRedmaxu, PermRedmax, PermWredsumu,
+                               PermWredsum};
+    uop_to_scalar = op inside {PermMvXS, PermFmvFS};
+    uop_to_vector = op inside {PermMvSX, PermFmvSF};
+    uop_up = op inside {PermSlideup, PermSlide1up, PermFslide1up};
+
+    // VLMAX = VLEN * LMUL / SEW, a power of two
+    log2_vlmax = 4'($clog2(Vlen / 8)) - 4'(uop_i.uop.sew);
+    if (uop_i.uop.lmul[2]) begin
+      log2_vlmax = log2_vlmax - (4'd4 - 4'({1'b0, uop_i.uop.lmul[1:0]}));
+    end else begin
+      log2_vlmax = log2_vlmax + 4'(uop_i.uop.lmul[1:0]);
+    end
+    uop_vlmax = vl_t'(1) << log2_vlmax;
+
+    if (op inside {PermSlide1up, PermSlide1down, PermFslide1up, PermFslide1down}) begin
+      uop_offset = vl_t'(1);
+    end else if (uop_i.uop.scalar >= xlen_t'(uop_vlmax)) begin
+      uop_offset = uop_vlmax;
+    end else begin
+      uop_offset = vl_t'(uop_i.uop.scalar);
+    end
+
+    group_last = beat_idx_t'(2 * group_regs - 1);
+    if (uop_reduction || uop_to_scalar || uop_to_vector) begin
+      group_last = beat_idx_t'(BeatsPerReg - 1);
+    end
+  end
+
+  // Source window of the first destination beat, in bytes
+  logic signed [CursorW+5:0] first_byte;
+  logic signed [CursorW-1:0] first_cursor;
+  logic        [        4:0] first_shift;
+  logic        [CursorW+5:0] offset_bytes;
+
+  always_comb begin
+    offset_bytes = (CursorW + 6)'(uop_offset) << uop_i.uop.sew;
+    first_byte   = uop_up ? -$signed(offset_bytes) : $signed(offset_bytes);
+    first_cursor = CursorW'(first_byte >>> 5);
+    first_shift  = first_byte[4:0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Read jobs
+  // --------------------------------------------------------------------------
+
+  function automatic read_job_t make_job(preg_t [MaxGroup-1:0] preg, beat_idx_t first,
+                                         beat_idx_t last);
+    read_job_t job;
+    job.valid = 1'b1;
+    job.preg  = preg;
+    job.first = first;
+    job.last  = last;
+    return job;
+  endfunction
+
+  function automatic preg_t [MaxGroup-1:0] one_reg(preg_t preg);
+    return {MaxGroup{preg}};
+  endfunction
+
+  read_job_t [1:0] src_jobs_d;
+  read_job_t [1:0] old_jobs_d;
+
+  always_comb begin
+    automatic read_job_t main_job = '0;
+    automatic logic signed [CursorW-1:0] lo_beat;
+    automatic logic signed [CursorW-1:0] hi_beat;
+    automatic logic signed [CursorW-1:0] last_in;
+
+    src_jobs_d = src_jobs_q;
+    old_jobs_d = old_jobs_q;
+
+    if (job_ready[PortSrc] && src_jobs_q[0].valid) begin
+      src_jobs_d[0] = src_jobs_q[1];
+      src_jobs_d[1] = '0;
+    end
+    if (job_ready[PortOld] && old_jobs_q[0].valid) begin
+      old_jobs_d[0] = old_jobs_q[1];
+      old_jobs_d[1] = '0;
+    end
+
+    if (accept) begin
+      src_jobs_d = '0;
+      old_jobs_d = '0;
+
+      // Source beats that the window reaches inside the group
+      last_in = CursorW'(group_last);
+      lo_beat = (first_cursor < 0) ? '0 : first_cursor;
+      hi_beat = first_cursor + CursorW'(group_last) + CursorW'(1);
+      if (hi_beat > last_in) begin
+        hi_beat = last_in;
+      end
+
+      if (uop_reduction || uop_to_scalar) begin
+        main_job = make_job(uop_i.vs2_preg, '0, uop_to_scalar ? '0 : group_last);
+      end else if (!uop_to_vector && (lo_beat <= hi_beat)) begin
+        main_job = make_job(uop_i.vs2_preg, beat_idx_t'(lo_beat), beat_idx_t'(hi_beat));
+      end
+
+      if (uop_i.uop.masked) begin
+        src_jobs_d[0] = make_job(one_reg(uop_i.v0_preg), '0, beat_idx_t'(BeatsPerReg - 1));
+        src_jobs_d[1] = main_job;
+      end else begin
+        src_jobs_d[0] = main_job;
+      end
+
+      if (uop_reduction) begin
+        old_jobs_d[0] = make_job(one_reg(uop_i.vs1_preg[0]), '0, '0);
+        if (uop_i.uop.vd_read) begin
+          old_jobs_d[1] = make_job(uop_i.vd_old_preg, '0, beat_idx_t'(BeatsPerReg - 1));
+        end
+      end else if (!uop_to_scalar && uop_i.uop.vd_read) begin
+        old_jobs_d[0] = make_job(uop_i.vd_old_preg, '0, group_last);
+      end
+    end
+
+    if (abort) begin
+      src_jobs_d = '0;
+      old_jobs_d = '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Element classification of the current destination beat
+  // --------------------------------------------------------------------------
+
+  xlen_t                      scalar_value;
+  logic  [BeatBytes-1:0]      byte_active;
+  logic  [BeatBytes-1:0]      byte_prestart;
+  logic  [BeatBytes-1:0]      byte_tail;
+  logic  [BeatBytes-1:0]      byte_first_elem;
+  logic  [BeatBytes-1:0]      byte_last_body;
+  logic  [BeatBytes-1:0]      byte_below_offset;
+  logic  [BeatBytes-1:0]      byte_past_source;
+  logic  [BeatBytes-1:0][3:0] byte_in_elem;
+  logic  [          3:0]      sew_bytes;
+
+  assign sew_bytes = eew_bytes(sew_q);
+
+  // FP32 scalars that are not NaN-boxed read as the canonical NaN
+  always_comb begin
+    scalar_value = scalar_q;
+    if (is_fp_scalar && (sew_q == Ew32) && (scalar_q[63:32] != 32'hffff_ffff)) begin
+      scalar_value = xlen_t'(32'h7fc0_0000);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+      automatic logic [ByteAddrW-1:0] byte_addr = {beat_q, 5'(byte_idx)};
+      automatic vl_t                  elem = vl_t'(byte_addr) >> sew_q;
+      byte_in_elem[byte_idx]      = 4'(byte_idx) & (sew_bytes - 4'd1);
+      byte_prestart[byte_idx]     = elem < vl_t'(vstart_q);
+      byte_tail[byte_idx]         = elem >= vl_q;
+      byte_active[byte_idx]       = !masked_q || mask_q[elem[ElemW-1:0]];
+      byte_first_elem[byte_idx]   = (elem == '0);
+      byte_last_body[byte_idx]    = (elem == vl_q - vl_t'(1));
+      byte_below_offset[byte_idx] = elem < offset_q;
+      byte_past_source[byte_idx]  = (elem + offset_q) >= vlmax_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slide funnel
+  // --------------------------------------------------------------------------
+
+  logic                            cursor_hi_in;
+  beat_t                           hi_beat_data;
+  lane_mask_t                      hi_beat_poison;
+  logic       [BeatBytes-1:0][5:0] funnel_index;
+  beat_t                           funnel_data;
+  logic       [BeatBytes-1:0]      funnel_poison;
+
+  assign cursor_hi_in = ((cursor_q + CursorOne) >= 0) && ((cursor_q + CursorOne) <= $signed(
+      CursorW'(last_beat_q)
+  ));
+  assign hi_beat_data = cursor_hi_in ? data[PortSrc].data : '0;
+  assign hi_beat_poison = cursor_hi_in ? data[PortSrc].poison : '0;
+
+  always_comb begin
+    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+      funnel_index[byte_idx] = 6'(shift_q) + 6'(byte_idx);
+    end
+  end
+
+  ncv_perm_xbar u_funnel (
+      .low_i        (window_q),
+      .low_poison_i (window_poison_q),
+      .high_i       (hi_beat_data),
+      .high_poison_i(hi_beat_poison),
+      .index_i      (funnel_index),
+      .zero_i       ('0),
+      .data_o       (funnel_data),
+      .poison_o     (funnel_poison)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reduction datapath
+  // --------------------------------------------------------------------------
+
+  eew_e     acc_eew;
+  beat_t    red_operand;
+  beat_t    red_identity;
+  beat_t    alu_a;
+  beat_t    alu_b;
+  beat_t    alu_result;
+  logic     red_signed;
+  perm_op_e alu_op;
+
+  assign acc_eew    = is_widening_red ? eew_e'(sew_q + 2'd1) : sew_q;
+  assign red_signed = (op_q == PermWredsum);
+  assign alu_op     = is_widening_red ? PermRedsum : op_q;
+
+  always_comb begin
+    automatic logic [3:0] acc_bytes = eew_bytes(acc_eew);
+    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+      automatic logic top = ((4'(byte_idx) & (acc_bytes - 4'd1)) == (acc_bytes - 4'd1));
+      unique case (op_q)
+        PermRedand, PermRedminu: red_identity[8*byte_idx+:8] = 8'hff;
+        PermRedmin:              red_identity[8*byte_idx+:8] = top ? 8'h7f : 8'hff;
+        PermRedmax:              red_identity[8*byte_idx+:8] = top ? 8'h80 : 8'h00;
+        default:                 red_identity[8*byte_idx+:8] = 8'h00;
+      endcase
+    end
+  end
+
+  // Active source elements, widened for vwredsum(u), identity elsewhere
+  always_comb begin
+    automatic logic [3:0] acc_bytes = eew_bytes(acc_eew);
+    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+      automatic logic [          4:0] src_byte;
+      automatic logic [          4:0] src_top;
+      automatic logic [ByteAddrW-1:0] src_addr;
+      automatic vl_t                  elem;
+      automatic logic [          4:0] pos = 5'(byte_idx) & 5'(acc_bytes - 4'd1);
+      automatic logic [          4:0] elem_in_beat = 5'(byte_idx) >> acc_eew;
+      automatic logic                 extend;
+
+      if (is_widening_red) begin
+        src_byte = {half_q, 4'd0} + (elem_in_beat << sew_q) + (pos & 5'(sew_bytes - 4'd1));
+        src_top  = {half_q, 4'd0} + (elem_in_beat << sew_q) + 5'(sew_bytes - 4'd1);
+        extend   = (pos >= 5'(sew_bytes));
+      end else begin
+        src_byte = 5'(byte_idx);
+        src_top  = 5'(byte_idx);
+        extend   = 1'b0;
+      end
+
+      src_addr = {beat_q, src_byte};
+      elem     = vl_t'(src_addr) >> sew_q;
+
+      if ((elem >= vl_q) || (masked_q && !mask_q[elem[ElemW-1:0]])) begin
+        red_operand[8*byte_idx+:8] = red_identity[8*byte_idx+:8];
+      end else if (extend) begin
+        red_operand[8*byte_idx+:8] = {8{red_signed && data[PortSrc].data[8*src_top+7]}};
+      end else begin
+        red_operand[8*byte_idx+:8] = data[PortSrc].data[8*src_byte+:8];
+      end
+    end
+  end
+
+  always_comb begin
+    alu_a = acc_q;
+    alu_b = red_operand;
+    unique case (state_q)
+      StRedFold: alu_b = acc_q >> (BeatBits >> (32'(fold_q) + 1));
+      StRedFinal: alu_b = init_q;
+      default: ;
+    endcase
+  end
+
+  ncv_perm_redalu u_redalu (
+      .a_i     (alu_a),
+      .b_i     (alu_b),
+      .eew_i   (acc_eew),
+      .op_i    (alu_op),
+      .result_o(alu_result)
+  );
+
+  // --------------------------------------------------------------------------
+  // Destination beat
+  // --------------------------------------------------------------------------
+
+  beat_t                      old_data;
+  lane_mask_t                 old_poison;
+  byte_sel_e  [BeatBytes-1:0] byte_sel;
+  beat_t                      out_data;
+  logic       [BeatBytes-1:0] out_byte_poison;
+  lane_mask_t                 out_poison;
+
+  assign old_data   = vd_read_q ? data[PortOld].data : '1;
+  assign old_poison = vd_read_q ? data[PortOld].poison : '0;
+
+  always_comb begin
+    automatic logic [3:0] acc_bytes = eew_bytes(acc_eew);
+    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+      automatic byte_sel_e tail_sel = vta_q ? SelOnes : SelOld;
+      byte_sel[byte_idx] = SelOld;
+
+      unique case (state_q)
+        StSlide: begin
+          if (byte_prestart[byte_idx]) begin
+            byte_sel[byte_idx] = SelOld;
+          end else if (byte_tail[byte_idx]) begin
+            byte_sel[byte_idx] = tail_sel;
+          end else if (!byte_active[byte_idx]) begin
+            byte_sel[byte_idx] = vma_q ? SelOnes : SelOld;
+          end else if (is_slide1 && is_slide_up && byte_first_elem[byte_idx]) begin
+            byte_sel[byte_idx] = SelScalar;
+          end else if (is_slide1 && is_slide_down && byte_last_body[byte_idx]) begin
+            byte_sel[byte_idx] = SelScalar;
+          end else if (is_slide_up && byte_below_offset[byte_idx]) begin
+            byte_sel[byte_idx] = SelOld;
+          end else if (is_slide_down && byte_past_source[byte_idx]) begin
+            byte_sel[byte_idx] = SelZero;
+          end else begin
+            byte_sel[byte_idx] = SelFunnel;
+          end
+        end
+        StMoveToVector: begin
+          if (byte_prestart[byte_idx]) begin
+            byte_sel[byte_idx] = SelOld;
+          end else if (byte_first_elem[byte_idx]) begin
+            byte_sel[byte_idx] = SelScalar;
+          end else begin
+            byte_sel[byte_idx] = tail_sel;
+          end
+        end
+        StRedWrite: begin
+          if ((beat_q == '0) && (5'(byte_idx) < 5'(acc_bytes))) begin
+            byte_sel[byte_idx] = SelAccumulator;
+          end else begin
+            byte_sel[byte_idx] = tail_sel;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+      automatic logic [1:0] lane = 2'(byte_idx / LaneBytes);
+      unique case (byte_sel[byte_idx])
+        SelFunnel: begin
+          out_data[8*byte_idx+:8]   = funnel_data[8*byte_idx+:8];
+          out_byte_poison[byte_idx] = funnel_poison[byte_idx];
+        end
+        SelOnes: begin
+          out_data[8*byte_idx+:8]   = 8'hff;
+          out_byte_poison[byte_idx] = 1'b0;
+        end
+        SelZero: begin
+          out_data[8*byte_idx+:8]   = 8'h00;
+          out_byte_poison[byte_idx] = 1'b0;
+        end
+        SelScalar: begin
+          out_data[8*byte_idx+:8]   = scalar_value[8*byte_in_elem[byte_idx]+:8];
+          out_byte_poison[byte_idx] = 1'b0;
+        end
+        SelAccumulator: begin
+          out_data[8*byte_idx+:8]   = acc_q[8*byte_idx+:8];
+          out_byte_poison[byte_idx] = acc_poison_q;
+        end
+        default: begin
+          out_data[8*byte_idx+:8]   = old_data[8*byte_idx+:8];
+          out_byte_poison[byte_idx] = old_poison[lane];
+        end
+      endcase
+    end
+
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      out_poison[lane] = |out_byte_poison[lane*LaneBytes+:LaneBytes];
+    end
+  end
+
+  always_comb begin
+    wr_entry.preg   = vd_preg_q[beat_q[BeatIdxW-1:1]];
+    wr_entry.beat   = beat_q[0];
+    wr_entry.data   = out_data;
+    wr_entry.poison = out_poison;
+    wr_entry.rob_id = rob_id_q;
+    wr_entry.last   = (beat_q == last_beat_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencing
+  // --------------------------------------------------------------------------
+
+  logic old_ready;
+  logic slide_step;
+  logic vector_step;
+  logic red_write_step;
+  logic acc_step;
+
+  assign old_ready = !vd_read_q || data_valid[PortOld];
+  assign slide_step     = (state_q == StSlide) && wr_space && old_ready &&
+                          (!cursor_hi_in || data_valid[PortSrc]);
+  assign vector_step = (state_q == StMoveToVector) && wr_space && old_ready;
+  assign red_write_step = (state_q == StRedWrite) && wr_space && old_ready;
+  assign acc_step = (state_q == StRedAccumulate) && data_valid[PortSrc];
+  assign wr_push = slide_step || vector_step || red_write_step;
+
+  always_comb begin
+    data_ready = '0;
+    unique case (state_q)
+      StMask: data_ready[PortSrc] = 1'b1;
+      StSlidePrime:
+      data_ready[PortSrc] = (cursor_q >= 0) && (cursor_q <= $signed(CursorW'(last_beat_q)));
+      StSlide: begin
+        data_ready[PortSrc] = slide_step && cursor_hi_in;
+        data_ready[PortOld] = slide_step && vd_read_q;
+      end
+      StMoveToScalar: data_ready[PortSrc] = 1'b1;
+      StMoveToVector: data_ready[PortOld] = vector_step && vd_read_q;
+      StRedInit: data_ready[PortOld] = 1'b1;
+      StRedAccumulate: data_ready[PortSrc] = acc_step && (!is_widening_red || half_q);
+      StRedWrite: data_ready[PortOld] = red_write_step && vd_read_q;
+      default: ;
+    endcase
+  end
+
+  logic    status_fire;
+  status_t status_d;
+  xlen_t   element0;
+
+  always_comb begin
+    unique case (sew_q)
+      Ew8: element0 = xlen_t'($signed(data[PortSrc].data[7:0]));
+      Ew16: element0 = xlen_t'($signed(data[PortSrc].data[15:0]));
+      Ew32:
+      element0 = (op_q == PermFmvFS) ? {32'hffff_ffff, data[PortSrc].data[31:0]} :
+          xlen_t'($signed(data[PortSrc].data[31:0]));
+      default: element0 = data[PortSrc].data[63:0];
+    endcase
+  end
+
+  xlen_t scalar_result_q;
+  logic  scalar_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StIdle;
+      op_q            <= PermSlideup;
+      rob_id_q        <= '0;
+      sew_q           <= Ew8;
+      masked_q        <= 1'b0;
+      vta_q           <= 1'b0;
+      vma_q           <= 1'b0;
+      vd_read_q       <= 1'b0;
+      vl_q            <= '0;
+      vstart_q        <= '0;
+      vlmax_q         <= '0;
+      offset_q        <= '0;
+      scalar_q        <= '0;
+      vd_preg_q       <= '0;
+      last_beat_q     <= '0;
+      mask_q          <= '0;
+      poison_q        <= 1'b0;
+      cursor_q        <= '0;
+      shift_q         <= '0;
+      window_q        <= '0;
+      window_poison_q <= '0;
+      beat_q          <= '0;
+      acc_q           <= '0;
+      init_q          <= '0;
+      half_q          <= 1'b0;
+      fold_q          <= '0;
+      acc_poison_q    <= 1'b0;
+      mask_beat_q     <= '0;
+      scalar_result_q <= '0;
+      scalar_valid_q  <= 1'b0;
+      src_jobs_q      <= '0;
+      old_jobs_q      <= '0;
+    end else begin
+      src_jobs_q <= src_jobs_d;
+      old_jobs_q <= old_jobs_d;
+
+      if (abort) begin
+        state_q <= StIdle;
+      end else begin
+        unique case (state_q)
+          StIdle: begin
+            if (accept) begin
+              op_q            <= perm_op_e'(uop_i.uop.op);
+              rob_id_q        <= uop_i.rob_id;
+              sew_q           <= uop_i.uop.sew;
+              masked_q        <= uop_i.uop.masked;
+              vta_q           <= uop_i.uop.vta;
+              vma_q           <= uop_i.uop.vma;
+              vd_read_q       <= uop_i.uop.vd_read;
+              vl_q            <= uop_i.uop.vl;
+              vstart_q        <= uop_i.uop.vstart;
+              vlmax_q         <= uop_vlmax;
+              offset_q        <= uop_offset;
+              scalar_q        <= uop_i.uop.scalar;
+              vd_preg_q       <= uop_i.vd_preg;
+              last_beat_q     <= group_last;
+              mask_q          <= '1;
+              poison_q        <= 1'b0;
+              cursor_q        <= first_cursor;
+              shift_q         <= first_shift;
+              window_q        <= '0;
+              window_poison_q <= '0;
+              beat_q          <= '0;
+              half_q          <= 1'b0;
+              fold_q          <= '0;
+              acc_poison_q    <= 1'b0;
+              mask_beat_q     <= '0;
+              scalar_valid_q  <= 1'b0;
+              acc_q           <= '0;
+              if (uop_i.uop.masked) begin
+                state_q <= StMask;
+              end else if (uop_reduction) begin
+                state_q <= StRedInit;
+              end else if (uop_to_scalar) begin
+                state_q <= StMoveToScalar;
+              end else if (uop_to_vector) begin
+                state_q <= StMoveToVector;
+              end else begin
+                state_q <= StSlidePrime;
+              end
+            end
+          end
+
+          StMask: begin
+            if (data_valid[PortSrc]) begin
+              if (mask_beat_q[0]) begin
+                mask_q[Vlen-1:BeatBits] <= data[PortSrc].data;
+              end else begin
+                mask_q[BeatBits-1:0] <= data[PortSrc].data;
+              end
+              poison_q    <= poison_q || (|data[PortSrc].poison);
+              mask_beat_q <= mask_beat_q + 2'd1;
+              if (mask_beat_q[0]) begin
+                if (is_reduction) begin
+                  state_q <= StRedInit;
+                end else begin
+                  state_q <= StSlidePrime;
+                end
+              end
+            end
+          end
+
+          StSlidePrime: begin
+            if (!data_ready[PortSrc]) begin
+              window_q        <= '0;
+              window_poison_q <= '0;
+              state_q         <= StSlide;
+            end else if (data_valid[PortSrc]) begin
+              window_q        <= data[PortSrc].data;
+              window_poison_q <= data[PortSrc].poison;
+              state_q         <= StSlide;
+            end
+          end
+
+          StSlide: begin
+            if (slide_step) begin
+              window_q        <= hi_beat_data;
+              window_poison_q <= hi_beat_poison;
+              cursor_q        <= cursor_q + CursorOne;
+              poison_q        <= poison_q || (|out_poison);
+              beat_q          <= beat_q + 1'b1;
+              if (beat_q == last_beat_q) begin
+                state_q <= StDone;
+              end
+            end
+          end
+
+          StMoveToScalar: begin
+            if (data_valid[PortSrc]) begin
+              scalar_result_q <= element0;
+              scalar_valid_q  <= 1'b1;
+              poison_q        <= poison_q || data[PortSrc].poison[0];
+              state_q         <= StDone;
+            end
+          end
+
+          StMoveToVector: begin
+            if (vector_step) begin
+              poison_q <= poison_q || (|out_poison);
+              beat_q   <= beat_q + 1'b1;
+              if (beat_q == last_beat_q) begin
+                state_q <= StDone;
+              end
+            end
+          end
+
+          StRedInit: begin
+            if (data_valid[PortOld]) begin
+              init_q       <= data[PortOld].data;
+              acc_poison_q <= data[PortOld].poison[0] || poison_q;
+              acc_q        <= red_identity;
+              state_q      <= StRedAccumulate;
+            end
+          end
+
+          StRedAccumulate: begin
+            if (acc_step) begin
+              acc_q        <= alu_result;
+              acc_poison_q <= acc_poison_q || (|data[PortSrc].poison);
+              half_q       <= is_widening_red && !half_q;
+              if (!is_widening_red || half_q) begin
+                beat_q <= beat_q + 1'b1;
+                if (beat_q == last_beat_q) begin
+                  beat_q  <= '0;
+                  fold_q  <= '0;
+                  state_q <= StRedFold;
+                end
+              end
+            end
+          end
+
+          StRedFold: begin
+            acc_q  <= alu_result;
+            fold_q <= fold_q + 3'd1;
+            if (fold_q == 3'(4 - 32'(acc_eew))) begin
+              state_q <= StRedFinal;
+            end
+          end
+
+          StRedFinal: begin
+            acc_q       <= alu_result;
+            last_beat_q <= beat_idx_t'(BeatsPerReg - 1);
+            beat_q      <= '0;
+            state_q     <= StRedWrite;
+          end
+
+          StRedWrite: begin
+            if (red_write_step) begin
+              poison_q <= poison_q || (|out_poison);
+              beat_q   <= beat_q + 1'b1;
+              if (beat_q == last_beat_q) begin
+                state_q <= StDone;
+              end
+            end
+          end
+
+          StDone: begin
+            if (wr_count == '0) begin
+              state_q <= StIdle;
+            end
+          end
+
+          default: state_q <= StIdle;
+        endcase
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+
+  assign status_fire = (state_q == StDone) && (wr_count == '0) && !abort;
+
+  always_comb begin
+    status_d              = '0;
+    status_d.rob_id       = rob_id_q;
+    status_d.exc          = poison_q;
+    status_d.cause        = poison_q ? CauseHwError : CauseNone;
+    status_d.scalar_valid = scalar_valid_q;
+    status_d.scalar       = scalar_result_q;
+  end
+
+  assign status_valid_o = status_fire;
+  assign status_o       = status_d;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg == NcvCfg)
+    else $fatal(1, "ncv_perm supports the default configuration only");
+  end
+
+  supported_op_a :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    accept |-> perm_op_e'(uop_i.uop.op) inside {PermSlideup, PermSlidedown, PermSlide1up,
+        PermSlide1down, PermFslide1up, PermFslide1down, PermMvXS, PermMvSX, PermFmvFS,
+        PermFmvSF, PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu, PermRedmin,
+        PermRedmaxu, PermRedmax, PermWredsumu, PermWredsum}
+  );
+
+  write_in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_push |-> wr_space);
+
+  wr_stable_a :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_o && !wr_ready_i && !abort |=> wr_valid_o && $stable(
+      wr_o
+  ));
+`endif
 
 endmodule

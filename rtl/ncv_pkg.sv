@@ -837,6 +837,7 @@ package ncv_pkg;
 
   // Destination (or store data) registers an instruction allocates or
   // reads: nf + 1 fields of EMUL registers for memory forms
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [3:0] uop_vd_nregs(uop_t uop);
     logic [3:0] per_field;
     logic [6:0] total;
@@ -847,6 +848,7 @@ package ncv_pkg;
     end
     return per_field;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic queue_e fu_queue(fu_e fu);
     case (fu)
