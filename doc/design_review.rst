@@ -1,0 +1,172 @@
+======================
+Design Review Findings
+======================
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second review worked further cases through
+the plan. Each finding below was shown with a concrete failing case. The table
+gives the case, its severity, the fix that the design carries and the test or
+run that covers it. A test named here is part of ``make test`` unless the
+entry says otherwise. An entry without a covering test says so.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - critical
+     - A branch tag reused after its branch resolved still named an open
+       checkpoint, so a later kill of the new branch discarded correct-path
+       work. Two branches predicted with no vector instruction between them
+       could bind only one checkpoint.
+     - Each dispatch carries a 4-bit checkpoint tag set and one snapshot is
+       stored in every checkpoint named. Resolve frees a checkpoint, a kill
+       frees the killed and every younger checkpoint, and a tag is reused
+       only after it was resolved or killed.
+     - not yet covered
+   * - R2
+     - critical
+     - A killed multiply still in its pipe wrote a register that the kill had
+       freed and rename had handed to a new load. An instruction reported
+       after its last read but before its last write could be committed and
+       its group released while writes were still pending.
+     - Completion waits for the last VRF read and write. Every beat carries
+       its ROB id, and the Write stage drops beats of discarded instructions
+       without a scoreboard update. Iterative units and the load read-out
+       abort on a kill.
+     - not yet covered
+   * - R3
+     - critical
+     - Mixed LMUL: an LMUL 2 add reading {v8, v9} was selected while the
+       producer of v9 still waited in the same queue, and held the sequencer
+       that producer needed.
+     - An issued bit per physical register, set when its producer is
+       selected. An entry wakes only when every register of its source groups
+       has an issued producer and the first beat it needs is written.
+     - not yet covered
+   * - R4
+     - critical
+     - A byte-strided store of 512 elements needed 512 one-beat writes
+       against a 64-beat store buffer, could never be fully buffered and hung
+       the unit.
+     - Store data is kept as register beats (at most 16 per store) and a
+       512-entry store address queue holds one translated entry per element,
+       segment or burst.
+     - not yet covered
+   * - R5
+     - critical
+     - A double-bit error in an index word of a scatter sent clean data to a
+       corrupted address. A poisoned v0 word let masked-off elements be
+       written.
+     - An element whose address, index or mask bit comes from a poisoned word
+       faults with cause 19, sends no AXI transaction and sets vstart to its
+       index.
+     - not yet covered
+   * - R6
+     - major
+     - A gather that used its destination as index faulted at element 3 while
+       later elements returned, so the restart read corrupted indices. A
+       faulting LMUL 8 load left beats unwritten and later readers hung on
+       the scoreboard.
+     - On a trap or trim at element i, requests past i are dropped and every
+       remaining destination beat is written once, with loaded elements below
+       i and old values at and past i.
+     - not yet covered
+   * - R7
+     - major
+     - A parked store element let a younger load to the same address issue
+       and read stale data. Allocating load-buffer rows at request time
+       misplaced data when an earlier element was parked.
+     - Load-buffer rows are allocated at element generation, before
+       translation. A load waits while an older store has an untranslated
+       element.
+     - not yet covered
+   * - R8
+     - major
+     - A store whose B response was lost held a younger load to the same
+       block for ever, even after the watchdog expired.
+     - A write time-out releases the holds that the write placed, and the
+       event is logged with its address. Quarantined IDs do not hold memory
+       idle low.
+     - not yet covered
+   * - R9
+     - major
+     - The load bandwidth loop was budgeted without the rename-to-AR and
+       last-beat-to-rename cycles, which made it 65 cycles against 64.
+     - The loop is budgeted as 15 + d + a + 40 <= 64 with d = 5 and a = 3.
+       Loads without vector sources skip the Read stage, and no stage may be
+       added on that path.
+     - not yet covered
+   * - R10
+     - major
+     - Stores that woke on their data blocked the in-order load-store queue
+       in a copy loop, giving about a third of the bandwidth.
+     - Stores wake on their address operands and a separate store-data
+       sequencer chains on the data.
+     - not yet covered
+   * - R11
+     - major
+     - Consecutive stores sharing a 32-byte block waited for each other's B
+       response and lost about a quarter of the bandwidth.
+     - Overlap is tested on byte strobes and a truly overlapping write is
+       sent on the AWID of the write it overlaps.
+     - not yet covered
+   * - R12
+     - minor
+     - A scalar move at vl = 0 returned no scalar.
+     - Scalar results are returned at vl = 0 (element 0, 0 for vcpop.m, all
+       ones for vfirst.m).
+     - not yet covered
+   * - R13
+     - minor
+     - Reporting stopped after an excepting instruction until it was
+       committed, so it never resumed if a kill removed that instruction.
+     - Reporting resumes when the instruction is committed or killed.
+     - not yet covered
+   * - R14
+     - minor
+     - A unit reset on the shared interconnect could leave responses
+       outstanding that later arrived on reused IDs.
+     - A unit reset alone is allowed only when memory idle is high. A
+       response whose ID is free is dropped and counted.
+     - not yet covered
+   * - S1
+     - critical
+     - A consumer chained on a load took the FMA sequencer and waited for a
+       beat that an older store held back. An older FP add, which the store's
+       commit waited for, found no free sequencer, and the unit hung.
+     - A consumer of a load that has not written its whole group takes a
+       sequencer only when no older instruction for that pipe waits in its
+       queue.
+     - not yet covered
+   * - S2
+     - major
+     - A burst that overlapped two outstanding writes on different AWIDs
+       could carry only one of their IDs, so the interconnect could apply the
+       older write after it and leave stale data.
+     - A write that overlaps outstanding writes on two or more AWIDs is held
+       until at most one of them remains, and is sent on that AWID.
+     - not yet covered
+   * - S3
+     - major
+     - Memory idle was high while a committed store still sat in the store
+       buffer, so a host fence passed early and a unit reset could discard a
+       committed store.
+     - Memory idle is low from the commit of a store until its last write
+       has a B response or has been quarantined.
+     - not yet covered
+   * - S4
+     - major
+     - After a unit reset a late response for a quarantined ID could be taken
+       as the data of a new load on the reused ID.
+     - The quarantine state has its own reset, asserted only with the
+       interconnect, so a unit reset keeps quarantined IDs out of the pool.
+     - not yet covered
