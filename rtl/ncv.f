@@ -1,17 +1,28 @@
 rtl/ncv_pkg.sv
+rtl/ncv_dispatch_pkg.sv
 rtl/ncv_lsu_pkg.sv
 rtl/ncv_rst_sync.sv
 rtl/ncv_secded_pkg.sv
 rtl/ncv_secded_enc.sv
 rtl/ncv_secded_dec.sv
 rtl/ncv_ram_1r1w.sv
+rtl/ncv_dispatch_skid.sv
+rtl/ncv_dispatch_table.sv
+rtl/ncv_dispatch_decode.sv
+rtl/ncv_dispatch_legal.sv
 rtl/ncv_dispatch.sv
 rtl/ncv_rename.sv
 rtl/ncv_rob.sv
 rtl/ncv_issue.sv
+rtl/ncv_vrf_arb.sv
+rtl/ncv_vrf_bank.sv
 rtl/ncv_vrf.sv
 rtl/ncv_ialu.sv
 rtl/ncv_fpu.sv
+rtl/ncv_fifo.sv
+rtl/ncv_perm_rdstream.sv
+rtl/ncv_perm_xbar.sv
+rtl/ncv_perm_redalu.sv
 rtl/ncv_perm.sv
 rtl/ncv_agu.sv
 rtl/ncv_mem.sv
