@@ -535,6 +535,11 @@ resource in one cycle.
      - No effect.
    * - Commit of an instruction with an exception, and dispatch in that cycle
      - The dispatched instruction is discarded.
+   * - Commit of an instruction with an exception, kill-all and dispatch in
+       one cycle
+     - Not allowed. The host must not dispatch in that cycle, because the
+       unit cannot tell whether the instruction belongs before or after the
+       kill.
    * - Same-address store and load
      - Section 8.2.
    * - Repeated scatter addresses
