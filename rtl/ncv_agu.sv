@@ -37,8 +37,10 @@ module ncv_agu
   // Memory engines
   output logic        lsu_req_valid_o,
   input  logic        lsu_req_ready_i,
-  output lsu_req_t    lsu_req_o,
+  output lsu_xfer_t   lsu_req_o,
   input  lsu_rsp_t    lsu_rsp_i,
+  output logic        row_alloc_valid_o,
+  output logic [2:0]  row_alloc_count_o,
 
   input  flush_t      flush_i
 );

@@ -7,26 +7,74 @@ package ncv_lsu_pkg;
 
   import ncv_pkg::*;
 
-  localparam int unsigned LdRowW = $clog2(NcvCfg.load_beats);
+  localparam int unsigned LdRows     = NcvCfg.load_beats;
+  localparam int unsigned LdRowW     = $clog2(LdRows);
+  localparam int unsigned RegOffsetW = 12;
 
-  // Address unit to memory engines, one element or burst per transfer
+  // Sent once per memory instruction, before its first request. base_offset
+  // is the virtual base address modulo 32. Load rows hold the beats from
+  // beat first_beat of the aligned virtual window on, so data-group byte b
+  // lies in row first_row + ((b + base_offset) >> 5) - first_beat when that
+  // relative row is below row_count. mask is v0 for masked forms and all
+  // ones otherwise.
   typedef struct packed {
     rob_id_t              rob_id;
     logic                 is_store;
-    logic                 first;
-    logic                 last;
-    logic [PaddrW-1:0]    paddr;
-    logic [1:0]           beats_m1;
-    logic [AxiStrbW-1:0]  strb;
-    elem_idx_t            elem;
-    logic                 fault;
-    exc_cause_e           cause;
+    mop_e                 mop;
+    unit_kind_e           kind;
+    logic [2:0]           nf;
+    eew_e                 eew;
+    vl_t                  vl;
+    elem_idx_t            vstart;
+    logic                 masked;
+    logic                 vta;
+    logic                 vma;
+    logic                 vd_read;
+    logic [3:0]           nregs;
+    preg_t [MaxGroup-1:0] vd_preg;
+    preg_t [MaxGroup-1:0] vd_old_preg;
+    logic [Vlen-1:0]      mask;
+    logic                 mask_poison;
+    logic [4:0]           base_offset;
+    logic [LdRowW-1:0]    first_row;
+    logic [5:0]           first_beat;
+    logic [6:0]           row_count;
+  } lsu_insn_t;
+
+  // One burst of up to four beats, in the order the elements were
+  // generated. reg_offset is the data-group byte index of byte 0 of the
+  // first beat (negative when the base is not aligned). A request with
+  // fault set sends nothing to AXI, and its fault_elem is the lowest active
+  // element it covers. skip marks a burst without an active element.
+  typedef struct packed {
+    rob_id_t                 rob_id;
+    logic                    is_store;
+    logic [PaddrW-1:0]       paddr;
+    logic [1:0]              beats_m1;
+    logic signed [RegOffsetW-1:0] reg_offset;
+    logic [LdRowW-1:0]       row;
+    logic                    fault;
+    exc_cause_e              cause;
+    elem_idx_t               fault_elem;
+    logic                    skip;
+    logic                    last;
   } lsu_req_t;
 
-  // Memory engines to address unit
+  // Transfer on the address unit to memory engine channel
   typedef struct packed {
-    logic                 row_free;
-    logic [LdRowW-1:0]    rows_free;
+    logic      is_insn;
+    lsu_insn_t insn;
+    lsu_req_t  req;
+  } lsu_xfer_t;
+
+  // Memory engines to address unit. Load rows are a ring. The address unit
+  // allocates from row_tail when it generates a load burst, with alloc_valid
+  // and alloc_count on its side of the channel, and the memory engines
+  // advance the head as the read-out finishes and roll the tail back on a
+  // flush.
+  typedef struct packed {
+    logic [LdRowW:0]   rows_free;
+    logic [LdRowW-1:0] row_tail;
   } lsu_rsp_t;
 
 endpackage

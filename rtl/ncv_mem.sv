@@ -18,8 +18,10 @@ module ncv_mem
   // Address unit
   input  logic                              lsu_req_valid_i,
   output logic                              lsu_req_ready_o,
-  input  lsu_req_t                          lsu_req_i,
+  input  lsu_xfer_t                         lsu_req_i,
   output lsu_rsp_t                          lsu_rsp_o,
+  input  logic                              row_alloc_valid_i,
+  input  logic [2:0]                        row_alloc_count_i,
 
   // Store data
   input  logic                              store_beat_valid_i,

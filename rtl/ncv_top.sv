@@ -145,7 +145,9 @@ module ncv_top
   logic                                 mmu_req_valid;
   logic                                 lsu_req_valid;
   logic                                 lsu_req_ready;
-  ncv_lsu_pkg::lsu_req_t                lsu_req;
+  ncv_lsu_pkg::lsu_xfer_t               lsu_req;
+  logic                                 row_alloc_valid;
+  logic [2:0]                           row_alloc_count;
   ncv_lsu_pkg::lsu_rsp_t                lsu_rsp;
   axi_req_t                             axi_req;
   apb_rsp_t                             apb_rsp;
@@ -387,7 +389,9 @@ module ncv_top
     .lsu_req_valid_o (lsu_req_valid),
     .lsu_req_ready_i (lsu_req_ready),
     .lsu_req_o       (lsu_req),
-    .lsu_rsp_i       (lsu_rsp),
+    .lsu_rsp_i         (lsu_rsp),
+    .row_alloc_valid_o (row_alloc_valid),
+    .row_alloc_count_o (row_alloc_count),
     .flush_i         (flush)
   );
 
@@ -403,6 +407,8 @@ module ncv_top
     .lsu_req_ready_o      (lsu_req_ready),
     .lsu_req_i            (lsu_req),
     .lsu_rsp_o            (lsu_rsp),
+    .row_alloc_valid_i    (row_alloc_valid),
+    .row_alloc_count_i    (row_alloc_count),
     .store_beat_valid_i   (store_beat_valid),
     .store_beat_ready_o   (store_beat_ready),
     .store_beat_i         (store_beat),
