@@ -1,0 +1,263 @@
+// ============================================================================
+// ncv_mem_rd_ids.sv
+// Read ID pool, kill drain, watchdog and quarantine
+// ============================================================================
+
+module ncv_mem_rd_ids
+  import ncv_pkg::*;
+#(
+    parameter  int unsigned NumIds   = NumReadIds,
+    parameter  int unsigned RowW     = 6,
+    parameter  int unsigned BeatCntW = 2,
+    localparam int unsigned IdW      = $clog2(NumIds),
+    localparam int unsigned CountW   = $clog2(NumIds + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic axi_rst_ni,
+
+    // Allocation for one AR
+    input  logic               alloc_valid_i,
+    output logic               alloc_ready_o,
+    output logic    [ IdW-1:0] alloc_id_o,
+    input  logic    [RowW-1:0] alloc_row_i,
+    input  rob_id_t            alloc_rob_id_i,
+
+    // R beat accepted on the bus
+    input logic           r_valid_i,
+    input logic [IdW-1:0] r_id_i,
+    input logic           r_last_i,
+
+    // Beat for a live load and its buffer row
+    output logic            deliver_valid_o,
+    output logic [RowW-1:0] deliver_row_o,
+
+    // Dropped beats that end a transaction
+    output logic           late_o,
+    output logic           unexpected_o,
+    output logic [IdW-1:0] drop_id_o,
+
+    // Watchdog expiry of a read still owned by a live load
+    output logic               expire_valid_o,
+    output logic    [ IdW-1:0] expire_id_o,
+    output logic    [RowW-1:0] expire_row_o,
+    output rob_id_t            expire_rob_id_o,
+
+    input flush_t flush_i,
+    input logic   epoch_i,
+
+    output logic [CountW-1:0] quarantined_o,
+    output logic              idle_o
+);
+
+  // --------------------------------------------------------------------------
+  // Per-ID state
+  // --------------------------------------------------------------------------
+
+  logic    [NumIds-1:0]               busy_q;
+  logic    [NumIds-1:0]               busy_d;
+  logic    [NumIds-1:0]               drain_q;
+  logic    [NumIds-1:0]               drain_d;
+  logic    [NumIds-1:0]               quar_q;
+  logic    [NumIds-1:0]               quar_d;
+  logic    [NumIds-1:0][    RowW-1:0] row_q;
+  logic    [NumIds-1:0][    RowW-1:0] row_d;
+  logic    [NumIds-1:0][BeatCntW-1:0] beat_q;
+  logic    [NumIds-1:0][BeatCntW-1:0] beat_d;
+  rob_id_t [NumIds-1:0]               rob_id_q;
+  rob_id_t [NumIds-1:0]               rob_id_d;
+  logic    [NumIds-1:0][         1:0] age_q;
+  logic    [NumIds-1:0][         1:0] age_d;
+
+  logic    [NumIds-1:0]               free;
+  logic    [NumIds-1:0]               killed;
+  logic    [NumIds-1:0]               expired;
+
+  // --------------------------------------------------------------------------
+  // Free ID selection
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    free = ~(busy_q | drain_q | quar_q);
+  end
+
+  always_comb begin
+    alloc_id_o = '0;
+    for (int i = NumIds - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        alloc_id_o = IdW'(i);
+      end
+    end
+  end
+
+  assign alloc_ready_o = |free;
+
+  // Expired IDs wait here until reported
+  localparam logic [1:0] AgeExpired = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Kill and expiry per ID
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      killed[i] = busy_q[i] && flush_hits(flush_i, rob_id_q[i]);
+      expired[i] = (busy_q[i] || drain_q[i]) && age_q[i] == AgeExpired
+                   && !(r_valid_i && r_id_i == IdW'(i));
+    end
+  end
+
+  // Lowest live expiry first
+  logic [NumIds-1:0] live_expired;
+  logic [NumIds-1:0] expire_pick;
+
+  always_comb begin
+    live_expired    = expired & busy_q & ~killed;
+    expire_pick     = live_expired & ~(live_expired - NumIds'(1));
+    expire_valid_o  = |live_expired;
+    expire_id_o     = '0;
+    expire_row_o    = '0;
+    expire_rob_id_o = '0;
+    for (int i = 0; i < NumIds; i++) begin
+      if (expire_pick[i]) begin
+        expire_id_o     = IdW'(i);
+        expire_row_o    = row_q[i];
+        expire_rob_id_o = rob_id_q[i];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // R beats
+  // --------------------------------------------------------------------------
+
+  logic r_busy;
+  logic r_live;
+
+  always_comb begin
+    r_busy          = r_valid_i && busy_q[r_id_i];
+    r_live          = r_busy && !killed[r_id_i];
+    deliver_valid_o = r_live;
+    deliver_row_o   = row_q[r_id_i] + RowW'(beat_q[r_id_i]);
+    late_o          = r_valid_i && r_last_i && quar_q[r_id_i];
+    unexpected_o    = r_valid_i && free[r_id_i];
+    drop_id_o       = r_id_i;
+  end
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    busy_d   = busy_q;
+    drain_d  = drain_q;
+    quar_d   = quar_q;
+    row_d    = row_q;
+    beat_d   = beat_q;
+    rob_id_d = rob_id_q;
+    age_d    = age_q;
+
+    for (int i = 0; i < NumIds; i++) begin
+      if (epoch_i && (busy_q[i] || drain_q[i]) && age_q[i] != AgeExpired) begin
+        age_d[i] = age_q[i] + 2'd1;
+      end
+
+      if (expired[i] && (expire_pick[i] || !live_expired[i])) begin
+        busy_d[i]  = 1'b0;
+        drain_d[i] = 1'b0;
+        quar_d[i]  = 1'b1;
+      end
+    end
+
+    if (r_valid_i) begin
+      if (busy_q[r_id_i]) begin
+        beat_d[r_id_i] = beat_q[r_id_i] + BeatCntW'(1);
+      end
+      if (r_last_i) begin
+        busy_d[r_id_i]  = 1'b0;
+        drain_d[r_id_i] = 1'b0;
+        quar_d[r_id_i]  = 1'b0;
+      end
+    end
+
+    // Draining is a busy ID whose owner has gone
+    for (int i = 0; i < NumIds; i++) begin
+      if (killed[i] && busy_d[i]) begin
+        busy_d[i]  = 1'b0;
+        drain_d[i] = 1'b1;
+      end
+    end
+
+    if (alloc_valid_i && alloc_ready_o) begin
+      busy_d[alloc_id_o]   = 1'b1;
+      row_d[alloc_id_o]    = alloc_row_i;
+      beat_d[alloc_id_o]   = '0;
+      rob_id_d[alloc_id_o] = alloc_rob_id_i;
+      age_d[alloc_id_o]    = '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q   <= '0;
+      drain_q  <= '0;
+      row_q    <= '0;
+      beat_q   <= '0;
+      rob_id_q <= '0;
+      age_q    <= '0;
+    end else begin
+      busy_q   <= busy_d;
+      drain_q  <= drain_d;
+      row_q    <= row_d;
+      beat_q   <= beat_d;
+      rob_id_q <= rob_id_d;
+      age_q    <= age_d;
+    end
+  end
+
+  // Quarantine survives a unit-only reset, so a late response can never be
+  // taken for a new transaction on a reused ID.
+  always_ff @(posedge clk_i or negedge axi_rst_ni) begin
+    if (!axi_rst_ni) begin
+      quar_q <= '0;
+    end else begin
+      quar_q <= quar_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    quarantined_o = '0;
+    for (int i = 0; i < NumIds; i++) begin
+      quarantined_o = quarantined_o + CountW'(quar_q[i]);
+    end
+  end
+
+  assign idle_o = !(|busy_q) && !(|drain_q);
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < NumIds; i++) begin : gen_id_asserts
+    a_one_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {busy_q[i], drain_q[i], quar_q[i]}
+    ))
+    else $error("read ID %0d in more than one state", i);
+  end
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> alloc_ready_o)
+  else $error("read ID requested with the pool empty");
+`endif
+
+endmodule
