@@ -78,50 +78,51 @@ module ncv_perm
   // Instruction register
   // --------------------------------------------------------------------------
 
-  state_e                     state_q;
-  perm_op_e                   op_q;
-  rob_id_t                    rob_id_q;
-  eew_e                       sew_q;
-  logic                       masked_q;
-  logic                       vta_q;
-  logic                       vma_q;
-  logic                       vd_read_q;
-  vl_t                        vl_q;
-  elem_idx_t                  vstart_q;
-  vl_t                        vlmax_q;
-  vl_t                        offset_q;
-  xlen_t                      scalar_q;
-  preg_t       [MaxGroup-1:0] vd_preg_q;
-  beat_idx_t                  last_beat_q;
-  logic        [    Vlen-1:0] mask_q;
-  logic                       poison_q;
+  state_e                       state_q;
+  perm_op_e                     op_q;
+  rob_id_t                      rob_id_q;
+  eew_e                         sew_q;
+  logic                         masked_q;
+  logic                         vta_q;
+  logic                         vma_q;
+  logic                         vd_read_q;
+  vl_t                          vl_q;
+  elem_idx_t                    vstart_q;
+  vl_t                          vlmax_q;
+  vl_t                          offset_q;
+  xlen_t                        scalar_q;
+  preg_t       [  MaxGroup-1:0] vd_preg_q;
+  beat_idx_t                    last_beat_q;
+  logic        [      Vlen-1:0] mask_q;
+  logic        [2*NumLanes-1:0] mask_lane_poison_q;
+  logic                         poison_q;
 
   // Slide window
-  logic signed [ CursorW-1:0] cursor_q;
-  logic        [         4:0] shift_q;
-  beat_t                      window_q;
-  lane_mask_t                 window_poison_q;
-  beat_idx_t                  beat_q;
+  logic signed [   CursorW-1:0] cursor_q;
+  logic        [           4:0] shift_q;
+  beat_t                        window_q;
+  lane_mask_t                   window_poison_q;
+  beat_idx_t                    beat_q;
 
   // Reduction
-  beat_t                      acc_q;
-  beat_t                      init_q;
-  logic                       half_q;
-  logic        [         2:0] fold_q;
-  logic                       acc_poison_q;
+  beat_t                        acc_q;
+  beat_t                        init_q;
+  logic                         half_q;
+  logic        [           2:0] fold_q;
+  logic                         acc_poison_q;
 
-  logic        [         1:0] mask_beat_q;
+  logic        [           1:0] mask_beat_q;
 
-  read_job_t   [         1:0] src_jobs_q;
-  read_job_t   [         1:0] old_jobs_q;
+  read_job_t   [           1:0] src_jobs_q;
+  read_job_t   [           1:0] old_jobs_q;
 
   // Decode of the op
-  logic                       is_slide_up;
-  logic                       is_slide_down;
-  logic                       is_slide1;
-  logic                       is_fp_scalar;
-  logic                       is_reduction;
-  logic                       is_widening_red;
+  logic                         is_slide_up;
+  logic                         is_slide_down;
+  logic                         is_slide1;
+  logic                         is_fp_scalar;
+  logic                         is_reduction;
+  logic                         is_widening_red;
 
   always_comb begin
     is_slide_up = op_q inside {PermSlideup, PermSlide1up, PermFslide1up};
@@ -256,7 +257,7 @@ module ncv_perm
     end
 
     group_last = beat_idx_t'(2 * group_regs - 1);
-    if (uop_reduction || uop_to_scalar || uop_to_vector) begin
+    if (uop_to_scalar || uop_to_vector) begin
       group_last = beat_idx_t'(BeatsPerReg - 1);
     end
   end
@@ -366,10 +367,16 @@ module ncv_perm
   logic  [BeatBytes-1:0]      byte_last_body;
   logic  [BeatBytes-1:0]      byte_below_offset;
   logic  [BeatBytes-1:0]      byte_past_source;
+  logic  [BeatBytes-1:0]      byte_kept_low;
+  logic  [BeatBytes-1:0]      byte_mask_poison;
   logic  [BeatBytes-1:0][3:0] byte_in_elem;
   logic  [          3:0]      sew_bytes;
 
   assign sew_bytes = eew_bytes(sew_q);
+
+  // Elements below the offset of vslideup keep their old value, ahead of
+  // the tail and mask policies
+  assign byte_kept_low = (op_q == PermSlideup) ? byte_below_offset : '0;
 
   // FP32 scalars that are not NaN-boxed read as the canonical NaN
   always_comb begin
@@ -391,6 +398,7 @@ module ncv_perm
       byte_last_body[byte_idx]    = (elem == vl_q - vl_t'(1));
       byte_below_offset[byte_idx] = elem < offset_q;
       byte_past_source[byte_idx]  = (elem + offset_q) >= vlmax_q;
+      byte_mask_poison[byte_idx]  = masked_q && mask_lane_poison_q[elem[ElemW-1:6]];
     end
   end
 
@@ -432,14 +440,15 @@ module ncv_perm
   // Reduction datapath
   // --------------------------------------------------------------------------
 
-  eew_e     acc_eew;
-  beat_t    red_operand;
-  beat_t    red_identity;
-  beat_t    alu_a;
-  beat_t    alu_b;
-  beat_t    alu_result;
-  logic     red_signed;
-  perm_op_e alu_op;
+  eew_e                     acc_eew;
+  beat_t                    red_operand;
+  logic     [BeatBytes-1:0] red_poison;
+  beat_t                    red_identity;
+  beat_t                    alu_a;
+  beat_t                    alu_b;
+  beat_t                    alu_result;
+  logic                     red_signed;
+  perm_op_e                 alu_op;
 
   assign acc_eew    = is_widening_red ? eew_e'(sew_q + 2'd1) : sew_q;
   assign red_signed = (op_q == PermWredsum);
@@ -480,8 +489,17 @@ module ncv_perm
         extend   = 1'b0;
       end
 
-      src_addr = {beat_q, src_byte};
-      elem     = vl_t'(src_addr) >> sew_q;
+      src_addr             = {beat_q, src_byte};
+      elem                 = vl_t'(src_addr) >> sew_q;
+
+      red_poison[byte_idx] = 1'b0;
+      if (elem < vl_q) begin
+        if (masked_q && mask_lane_poison_q[elem[ElemW-1:6]]) begin
+          red_poison[byte_idx] = 1'b1;
+        end else if (!masked_q || mask_q[elem[ElemW-1:0]]) begin
+          red_poison[byte_idx] = data[PortSrc].poison[src_top[4:3]];
+        end
+      end
 
       if ((elem >= vl_q) || (masked_q && !mask_q[elem[ElemW-1:0]])) begin
         red_operand[8*byte_idx+:8] = red_identity[8*byte_idx+:8];
@@ -533,7 +551,7 @@ module ncv_perm
 
       unique case (state_q)
         StSlide: begin
-          if (byte_prestart[byte_idx]) begin
+          if (byte_prestart[byte_idx] || byte_kept_low[byte_idx]) begin
             byte_sel[byte_idx] = SelOld;
           end else if (byte_tail[byte_idx]) begin
             byte_sel[byte_idx] = tail_sel;
@@ -543,8 +561,6 @@ module ncv_perm
             byte_sel[byte_idx] = SelScalar;
           end else if (is_slide1 && is_slide_down && byte_last_body[byte_idx]) begin
             byte_sel[byte_idx] = SelScalar;
-          end else if (is_slide_up && byte_below_offset[byte_idx]) begin
-            byte_sel[byte_idx] = SelOld;
           end else if (is_slide_down && byte_past_source[byte_idx]) begin
             byte_sel[byte_idx] = SelZero;
           end else begin
@@ -674,38 +690,39 @@ module ncv_perm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= StIdle;
-      op_q            <= PermSlideup;
-      rob_id_q        <= '0;
-      sew_q           <= Ew8;
-      masked_q        <= 1'b0;
-      vta_q           <= 1'b0;
-      vma_q           <= 1'b0;
-      vd_read_q       <= 1'b0;
-      vl_q            <= '0;
-      vstart_q        <= '0;
-      vlmax_q         <= '0;
-      offset_q        <= '0;
-      scalar_q        <= '0;
-      vd_preg_q       <= '0;
-      last_beat_q     <= '0;
-      mask_q          <= '0;
-      poison_q        <= 1'b0;
-      cursor_q        <= '0;
-      shift_q         <= '0;
-      window_q        <= '0;
-      window_poison_q <= '0;
-      beat_q          <= '0;
-      acc_q           <= '0;
-      init_q          <= '0;
-      half_q          <= 1'b0;
-      fold_q          <= '0;
-      acc_poison_q    <= 1'b0;
-      mask_beat_q     <= '0;
-      scalar_result_q <= '0;
-      scalar_valid_q  <= 1'b0;
-      src_jobs_q      <= '0;
-      old_jobs_q      <= '0;
+      state_q            <= StIdle;
+      op_q               <= PermSlideup;
+      rob_id_q           <= '0;
+      sew_q              <= Ew8;
+      masked_q           <= 1'b0;
+      vta_q              <= 1'b0;
+      vma_q              <= 1'b0;
+      vd_read_q          <= 1'b0;
+      vl_q               <= '0;
+      vstart_q           <= '0;
+      vlmax_q            <= '0;
+      offset_q           <= '0;
+      scalar_q           <= '0;
+      vd_preg_q          <= '0;
+      last_beat_q        <= '0;
+      mask_q             <= '0;
+      mask_lane_poison_q <= '0;
+      poison_q           <= 1'b0;
+      cursor_q           <= '0;
+      shift_q            <= '0;
+      window_q           <= '0;
+      window_poison_q    <= '0;
+      beat_q             <= '0;
+      acc_q              <= '0;
+      init_q             <= '0;
+      half_q             <= 1'b0;
+      fold_q             <= '0;
+      acc_poison_q       <= 1'b0;
+      mask_beat_q        <= '0;
+      scalar_result_q    <= '0;
+      scalar_valid_q     <= 1'b0;
+      src_jobs_q         <= '0;
+      old_jobs_q         <= '0;
     end else begin
       src_jobs_q <= src_jobs_d;
       old_jobs_q <= old_jobs_d;
@@ -716,33 +733,34 @@ module ncv_perm
         unique case (state_q)
           StIdle: begin
             if (accept) begin
-              op_q            <= perm_op_e'(uop_i.uop.op);
-              rob_id_q        <= uop_i.rob_id;
-              sew_q           <= uop_i.uop.sew;
-              masked_q        <= uop_i.uop.masked;
-              vta_q           <= uop_i.uop.vta;
-              vma_q           <= uop_i.uop.vma;
-              vd_read_q       <= uop_i.uop.vd_read;
-              vl_q            <= uop_i.uop.vl;
-              vstart_q        <= uop_i.uop.vstart;
-              vlmax_q         <= uop_vlmax;
-              offset_q        <= uop_offset;
-              scalar_q        <= uop_i.uop.scalar;
-              vd_preg_q       <= uop_i.vd_preg;
-              last_beat_q     <= group_last;
-              mask_q          <= '1;
-              poison_q        <= 1'b0;
-              cursor_q        <= first_cursor;
-              shift_q         <= first_shift;
-              window_q        <= '0;
-              window_poison_q <= '0;
-              beat_q          <= '0;
-              half_q          <= 1'b0;
-              fold_q          <= '0;
-              acc_poison_q    <= 1'b0;
-              mask_beat_q     <= '0;
-              scalar_valid_q  <= 1'b0;
-              acc_q           <= '0;
+              op_q               <= perm_op_e'(uop_i.uop.op);
+              rob_id_q           <= uop_i.rob_id;
+              sew_q              <= uop_i.uop.sew;
+              masked_q           <= uop_i.uop.masked;
+              vta_q              <= uop_i.uop.vta;
+              vma_q              <= uop_i.uop.vma;
+              vd_read_q          <= uop_i.uop.vd_read;
+              vl_q               <= uop_i.uop.vl;
+              vstart_q           <= uop_i.uop.vstart;
+              vlmax_q            <= uop_vlmax;
+              offset_q           <= uop_offset;
+              scalar_q           <= uop_i.uop.scalar;
+              vd_preg_q          <= uop_i.vd_preg;
+              last_beat_q        <= group_last;
+              mask_q             <= '1;
+              mask_lane_poison_q <= '0;
+              poison_q           <= 1'b0;
+              cursor_q           <= first_cursor;
+              shift_q            <= first_shift;
+              window_q           <= '0;
+              window_poison_q    <= '0;
+              beat_q             <= '0;
+              half_q             <= 1'b0;
+              fold_q             <= '0;
+              acc_poison_q       <= 1'b0;
+              mask_beat_q        <= '0;
+              scalar_valid_q     <= 1'b0;
+              acc_q              <= '0;
               if (uop_i.uop.masked) begin
                 state_q <= StMask;
               end else if (uop_reduction) begin
@@ -760,11 +778,12 @@ module ncv_perm
           StMask: begin
             if (data_valid[PortSrc]) begin
               if (mask_beat_q[0]) begin
-                mask_q[Vlen-1:BeatBits] <= data[PortSrc].data;
+                mask_q[Vlen-1:BeatBits]                   <= data[PortSrc].data;
+                mask_lane_poison_q[2*NumLanes-1:NumLanes] <= data[PortSrc].poison;
               end else begin
-                mask_q[BeatBits-1:0] <= data[PortSrc].data;
+                mask_q[BeatBits-1:0]             <= data[PortSrc].data;
+                mask_lane_poison_q[NumLanes-1:0] <= data[PortSrc].poison;
               end
-              poison_q    <= poison_q || (|data[PortSrc].poison);
               mask_beat_q <= mask_beat_q + 2'd1;
               if (mask_beat_q[0]) begin
                 if (is_reduction) begin
@@ -790,11 +809,13 @@ module ncv_perm
 
           StSlide: begin
             if (slide_step) begin
-              window_q        <= hi_beat_data;
+              window_q <= hi_beat_data;
               window_poison_q <= hi_beat_poison;
-              cursor_q        <= cursor_q + CursorOne;
-              poison_q        <= poison_q || (|out_poison);
-              beat_q          <= beat_q + 1'b1;
+              cursor_q <= cursor_q + CursorOne;
+              poison_q        <= poison_q || (|out_poison) ||
+                                 (|(byte_mask_poison & ~byte_prestart & ~byte_kept_low &
+                                    ~byte_tail));
+              beat_q <= beat_q + 1'b1;
               if (beat_q == last_beat_q) begin
                 state_q <= StDone;
               end
@@ -832,7 +853,7 @@ module ncv_perm
           StRedAccumulate: begin
             if (acc_step) begin
               acc_q        <= alu_result;
-              acc_poison_q <= acc_poison_q || (|data[PortSrc].poison);
+              acc_poison_q <= acc_poison_q || (|red_poison);
               half_q       <= is_widening_red && !half_q;
               if (!is_widening_red || half_q) begin
                 beat_q <= beat_q + 1'b1;
