@@ -1,5 +1,6 @@
 rtl/ncv_pkg.sv
 rtl/ncv_dispatch_pkg.sv
+rtl/ncv_ialu_pkg.sv
 rtl/ncv_lsu_pkg.sv
 rtl/ncv_rst_sync.sv
 rtl/ncv_secded_pkg.sv
@@ -17,6 +18,14 @@ rtl/ncv_issue.sv
 rtl/ncv_vrf_arb.sv
 rtl/ncv_vrf_bank.sv
 rtl/ncv_vrf.sv
+rtl/ncv_ialu_addsub.sv
+rtl/ncv_ialu_shift.sv
+rtl/ncv_ialu_alu_lane.sv
+rtl/ncv_ialu_mul_lane.sv
+rtl/ncv_ialu_div_lane.sv
+rtl/ncv_ialu_wbq.sv
+rtl/ncv_ialu_alu_pipe.sv
+rtl/ncv_ialu_mul_pipe.sv
 rtl/ncv_ialu.sv
 rtl/ncv_fpu.sv
 rtl/ncv_fifo.sv

@@ -374,8 +374,8 @@ module ncv_perm
 
   assign sew_bytes = eew_bytes(sew_q);
 
-  // Elements below the offset of vslideup keep their old value, ahead of
-  // the tail and mask policies
+  // Body elements below the offset of vslideup keep their old value, ahead
+  // of the mask policy
   assign byte_kept_low = (op_q == PermSlideup) ? byte_below_offset : '0;
 
   // FP32 scalars that are not NaN-boxed read as the canonical NaN
@@ -551,10 +551,12 @@ module ncv_perm
 
       unique case (state_q)
         StSlide: begin
-          if (byte_prestart[byte_idx] || byte_kept_low[byte_idx]) begin
+          if (byte_prestart[byte_idx]) begin
             byte_sel[byte_idx] = SelOld;
           end else if (byte_tail[byte_idx]) begin
             byte_sel[byte_idx] = tail_sel;
+          end else if (byte_kept_low[byte_idx]) begin
+            byte_sel[byte_idx] = SelOld;
           end else if (!byte_active[byte_idx]) begin
             byte_sel[byte_idx] = vma_q ? SelOnes : SelOld;
           end else if (is_slide1 && is_slide_up && byte_first_elem[byte_idx]) begin

@@ -1,0 +1,401 @@
+// ============================================================================
+// ncv_ialu_mul_pipe.sv
+// Multiply-add pipe and iterative divider over four lanes
+// ============================================================================
+
+module ncv_ialu_mul_pipe
+  import ncv_pkg::*;
+  import ncv_ialu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       beat_valid_i,
+    output logic       beat_ready_o,
+    input  opnd_beat_t beat_i,
+
+    output logic        wr_valid_o,
+    input  logic        wr_ready_i,
+    output vrf_wr_req_t wr_o,
+
+    output logic    status_valid_o,
+    output status_t status_o,
+
+    input flush_t flush_i
+);
+
+  // Registers inside the multiply lanes; the third stage ends at the queue
+  localparam int unsigned MulStages = 2;
+
+  // Old destination already resolved to ones or old value per byte
+  typedef struct packed {
+    rob_id_t              rob_id;
+    logic                 last;
+    logic                 first;
+    logic [BeatBytes-1:0] new_bytes;
+    group_flags_t         take_new;
+    eew_e                 work_eew;
+    beat_t                fallback;
+    lane_mask_t           new_poison;
+    lane_mask_t           fallback_poison;
+    preg_t                dest_preg;
+    logic                 dest_beat;
+  } mul_meta_t;
+
+  // --------------------------------------------------------------------------
+  // Decode
+  // --------------------------------------------------------------------------
+
+  // The shared control struct also carries fields for the FP and memory pipes
+  /* verilator lint_off UNUSEDSIGNAL */
+  exec_ctrl_t       ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mul_op_e          op;
+  logic             is_div;
+  logic             is_widen;
+  logic             vd_multiplicand;
+  eew_e             work_eew;
+  logic       [1:0] src_factor;
+  mul_ctrl_t        mul_ctrl;
+  div_ctrl_t        div_ctrl;
+
+  assign ctrl = beat_i.ctrl;
+  assign op = mul_op_e'(ctrl.op);
+  assign is_div = op inside {MulDivu, MulDiv, MulRemu, MulRem};
+  assign is_widen        = op inside {MulWmul, MulWmulu, MulWmulsu, MulWmaccu, MulWmacc, MulWmaccsu,
+                                      MulWmaccus};
+  assign vd_multiplicand = op inside {MulMadd, MulNmsub};
+  assign work_eew = is_widen ? eew_e'(ctrl.sew + 2'd1) : ctrl.sew;
+  assign src_factor = is_widen ? 2'd1 : 2'd0;
+
+  // a is vs2 (vd for vmadd and vnmsub), b is vs1 or the scalar
+  always_comb begin
+    mul_ctrl.part = MUL_LOW;
+    mul_ctrl.size = elem_size_e'(ctrl.sew);
+    mul_ctrl.a_signed = 1'b0;
+    mul_ctrl.b_signed = 1'b0;
+    mul_ctrl.widen = is_widen;
+    mul_ctrl.accumulate = op inside {MulMacc, MulNmsac, MulMadd, MulNmsub, MulWmaccu, MulWmacc,
+                                     MulWmaccsu, MulWmaccus};
+    mul_ctrl.negate = op inside {MulNmsac, MulNmsub};
+    mul_ctrl.vxrm = vxrm_e'(ctrl.vxrm);
+    unique case (op)
+      MulMulh: begin
+        mul_ctrl.part     = MUL_HIGH;
+        mul_ctrl.a_signed = 1'b1;
+        mul_ctrl.b_signed = 1'b1;
+      end
+      MulMulhu:   mul_ctrl.part = MUL_HIGH;
+      MulMulhsu: begin
+        mul_ctrl.part     = MUL_HIGH;
+        mul_ctrl.a_signed = 1'b1;
+      end
+      MulSmul: begin
+        mul_ctrl.part     = MUL_FRAC;
+        mul_ctrl.a_signed = 1'b1;
+        mul_ctrl.b_signed = 1'b1;
+      end
+      MulWmul, MulWmacc: begin
+        mul_ctrl.a_signed = 1'b1;
+        mul_ctrl.b_signed = 1'b1;
+      end
+      MulWmulsu:  mul_ctrl.a_signed = 1'b1;
+      MulWmaccsu: mul_ctrl.b_signed = 1'b1;
+      MulWmaccus: mul_ctrl.a_signed = 1'b1;
+      default:    ;
+    endcase
+    div_ctrl.size      = elem_size_e'(ctrl.sew);
+    div_ctrl.is_signed = op inside {MulDiv, MulRem};
+    div_ctrl.remainder = op inside {MulRemu, MulRem};
+  end
+
+  // --------------------------------------------------------------------------
+  // Operands and element policy
+  // --------------------------------------------------------------------------
+
+  lane_word_t   [NumLanes-1:0] lane_a;
+  lane_word_t   [NumLanes-1:0] lane_b;
+  lane_word_t   [NumLanes-1:0] lane_addend;
+  lane_flags_t  [NumLanes-1:0] lane_active;
+  lane_mask_t                  src_poison;
+  elem_policy_t                policy;
+  mul_meta_t                   meta_in;
+
+  logic         [     ElemW:0] group_base;
+  logic         [         5:0] group_count;
+
+  assign group_base = (ElemW + 1)'(beat_i.egrp) << (5 - work_eew);
+  assign group_count = 6'(32 >> work_eew);
+  assign policy = element_policy(
+      group_base,
+      group_count,
+      ctrl.vl,
+      ctrl.vstart,
+      1'b0,
+      beat_i.mask,
+      ctrl.masked,
+      ctrl.vta,
+      ctrl.vma
+  );
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_a[l] = vd_multiplicand ? beat_i.vd[64*l+:64] :
+          part_select(beat_i.vs2, src_factor, beat_i.egrp[2:0], 2'(l));
+      lane_b[l] = ctrl.use_scalar ? replicate(ctrl.scalar, ctrl.sew) :
+          part_select(beat_i.vs1, src_factor, beat_i.egrp[2:0], 2'(l));
+      lane_addend[l] = vd_multiplicand ? beat_i.vs2[64*l+:64] : beat_i.vd[64*l+:64];
+      lane_active[l] = lane_flags_t'(policy.take_new >> (l * (WordBytes >> work_eew)));
+      src_poison[l] = (vd_multiplicand ? beat_i.vd_poison[l] :
+                       beat_i.vs2_poison[part_lane(src_factor, beat_i.egrp[2:0], 2'(l))]) ||
+          (!ctrl.use_scalar && beat_i.vs1_poison[part_lane(src_factor, beat_i.egrp[2:0], 2'(l))]) ||
+          (mul_ctrl.accumulate && (vd_multiplicand ? beat_i.vs2_poison[l] : beat_i.vd_poison[l]));
+    end
+  end
+
+  always_comb begin
+    logic [BeatBytes-1:0] ones_bytes;
+    meta_in.rob_id    = ctrl.rob_id;
+    meta_in.last      = beat_i.last;
+    meta_in.first     = beat_i.first;
+    meta_in.take_new  = policy.take_new;
+    meta_in.work_eew  = work_eew;
+    meta_in.new_bytes = group_bytes(policy.take_new, work_eew);
+    ones_bytes        = group_bytes(policy.take_ones, work_eew);
+    meta_in.fallback  = byte_bits(ones_bytes) | (~byte_bits(ones_bytes) & beat_i.vd);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      meta_in.new_poison[l]      = (|meta_in.new_bytes[8*l+:8] && src_poison[l]) ||
+                                   (ctrl.masked && beat_i.mask_poison);
+      meta_in.fallback_poison[l] = (|(~meta_in.new_bytes[8*l+:8] & ~ones_bytes[8*l+:8]) &&
+                                    beat_i.vd_poison[l]) || (ctrl.masked && beat_i.mask_poison);
+    end
+    meta_in.dest_preg = ctrl.vd_preg[beat_i.egrp[BeatIdxW-1:1]];
+    meta_in.dest_beat = beat_i.egrp[0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Flow control
+  // --------------------------------------------------------------------------
+
+  // The multiply stages advance together. A divide holds the input until
+  // it is done, and its result waits for the multiply stages to drain, so
+  // results leave in order.
+  logic       [MulStages-1:0] stage_valid_q;
+  mul_meta_t  [MulStages-1:0] stage_meta_q;
+  logic                       div_busy_q;
+  mul_meta_t                  div_meta_q;
+  logic       [ NumLanes-1:0] div_in_ready;
+  logic       [ NumLanes-1:0] div_out_valid;
+  lane_word_t [ NumLanes-1:0] div_result;
+  logic                       queue_ready;
+  logic                       input_dropped;
+  logic                       mul_advance;
+  logic                       mul_accept;
+  logic                       div_accept;
+  logic                       div_abort;
+  logic                       div_fire;
+  logic                       mul_fire;
+
+  logic       [MulStages-1:0] stage_killed;
+
+  always_comb begin
+    for (int unsigned s = 0; s < MulStages; s++) begin
+      stage_killed[s] = flush_hits(flush_i, stage_meta_q[s].rob_id);
+    end
+  end
+
+  assign input_dropped = beat_valid_i && flush_hits(flush_i, ctrl.rob_id);
+  assign mul_fire = stage_valid_q[MulStages-1] && queue_ready;
+  assign mul_advance = !stage_valid_q[MulStages-1] || mul_fire;
+  assign mul_accept = beat_valid_i && !input_dropped && !is_div && !div_busy_q && mul_advance;
+  assign div_accept = beat_valid_i && !input_dropped && is_div && !div_busy_q && &div_in_ready;
+  assign div_abort = div_busy_q && flush_hits(flush_i, div_meta_q.rob_id);
+  assign div_fire      = div_busy_q && &div_out_valid && stage_valid_q == '0 && queue_ready &&
+                         !div_abort;
+  assign beat_ready_o = input_dropped || mul_accept || div_accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      div_busy_q    <= 1'b0;
+    end else begin
+      if (mul_advance) begin
+        stage_valid_q <= {stage_valid_q[MulStages-2:0] & ~stage_killed[MulStages-2:0], mul_accept};
+      end else begin
+        stage_valid_q <= stage_valid_q & ~stage_killed;
+      end
+      if (div_accept) div_busy_q <= 1'b1;
+      else if (div_fire || div_abort) div_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_advance) begin
+      stage_meta_q <= {stage_meta_q[MulStages-2:0], meta_in};
+    end
+    if (div_accept) div_meta_q <= meta_in;
+  end
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+
+  lane_word_t  [NumLanes-1:0] mul_result;
+  lane_flags_t [NumLanes-1:0] mul_saturate;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
+    ncv_ialu_mul_lane u_mul (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .enable_i  (mul_advance),
+        .ctrl_i    (mul_ctrl),
+        .a_i       (lane_a[l]),
+        .b_i       (lane_b[l]),
+        .addend_i  (lane_addend[l]),
+        .result_o  (mul_result[l]),
+        .saturate_o(mul_saturate[l])
+    );
+
+    ncv_ialu_div_lane u_div (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .abort_i    (div_abort),
+        .in_valid_i (div_accept),
+        .in_ready_o (div_in_ready[l]),
+        .ctrl_i     (div_ctrl),
+        .dividend_i (lane_a[l]),
+        .divisor_i  (lane_b[l]),
+        .active_i   (lane_active[l]),
+        .out_valid_o(div_out_valid[l]),
+        .out_ready_i(div_fire),
+        .result_o   (div_result[l])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Write-back assembly
+  // --------------------------------------------------------------------------
+
+  mul_meta_t    post;
+  beat_t        post_result;
+  group_flags_t post_saturate;
+  logic         post_fire;
+  logic         beat_saturate;
+  logic         beat_poison;
+  vrf_wr_req_t  push;
+
+  assign post_fire = mul_fire || div_fire;
+
+  always_comb begin
+    logic [3:0] lanes_elems;
+    post          = mul_fire ? stage_meta_q[MulStages-1] : div_meta_q;
+    post_result   = mul_fire ? mul_result : div_result;
+    lanes_elems   = 4'(WordBytes >> post.work_eew);
+    post_saturate = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned k = 0; k < WordBytes; k++) begin
+        if (k < 32'(lanes_elems)) post_saturate[l*lanes_elems+k] = mul_fire && mul_saturate[l][k];
+      end
+    end
+    push = '0;
+    push.rob_id = post.rob_id;
+    push.preg = post.dest_preg;
+    push.beat = post.dest_beat;
+    push.last = post.last;
+    push.data = (byte_bits(post.new_bytes) & post_result) |
+        (~byte_bits(post.new_bytes) & post.fallback);
+    push.poison = post.new_poison | post.fallback_poison;
+    beat_saturate = |(post_saturate & post.take_new);
+    beat_poison = |push.poison;
+  end
+
+  ncv_ialu_wbq #(
+      .Depth(4)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .push_valid_i(post_fire),
+      .push_ready_o(queue_ready),
+      .push_i      (push),
+      .wr_valid_o  (wr_valid_o),
+      .wr_ready_i  (wr_ready_i),
+      .wr_o        (wr_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+
+  logic    sat_acc_q;
+  logic    poison_acc_q;
+  logic    final_saturate;
+  logic    final_poison;
+  logic    status_valid_q;
+  status_t status_q;
+
+  assign final_saturate = (!post.first && sat_acc_q) || beat_saturate;
+  assign final_poison   = (!post.first && poison_acc_q) || beat_poison;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_acc_q      <= 1'b0;
+      poison_acc_q   <= 1'b0;
+      status_valid_q <= 1'b0;
+      status_q       <= '0;
+    end else begin
+      status_valid_q <= 1'b0;
+      if (post_fire) begin
+        sat_acc_q    <= final_saturate;
+        poison_acc_q <= final_poison;
+        if (post.last && !flush_hits(flush_i, post.rob_id)) begin
+          status_valid_q  <= 1'b1;
+          status_q        <= '0;
+          status_q.rob_id <= post.rob_id;
+          status_q.exc    <= final_poison;
+          status_q.cause  <= final_poison ? CauseHwError : CauseNone;
+          status_q.vxsat  <= final_saturate;
+        end
+      end
+    end
+  end
+
+  assign status_valid_o = status_valid_q && !flush_hits(flush_i, status_q.rob_id);
+  assign status_o       = status_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_beat_held;
+    @(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i && !beat_ready_o |=> (beat_valid_i && $stable(
+        beat_i
+    )) || flush_i.valid;
+  endproperty
+  assume property (p_beat_held);
+
+  property p_push_fits;
+    @(posedge clk_i) disable iff (!rst_ni) post_fire |-> queue_ready;
+  endproperty
+  assert property (p_push_fits);
+
+  property p_div_after_mul;
+    @(posedge clk_i) disable iff (!rst_ni) div_fire |-> stage_valid_q == '0 && !mul_fire;
+  endproperty
+  assert property (p_div_after_mul);
+
+  property p_div_lanes_together;
+    @(posedge clk_i) disable iff (!rst_ni) div_accept |-> &div_in_ready;
+  endproperty
+  assert property (p_div_lanes_together);
+
+  property p_mul_op_known;
+    @(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i |-> ctrl.fu == FuMul && ctrl.op <= op_t'(MulRem);
+  endproperty
+  assert property (p_mul_op_known);
+`endif
+
+endmodule
