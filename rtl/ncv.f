@@ -12,6 +12,7 @@ rtl/ncv_dispatch_table.sv
 rtl/ncv_dispatch_decode.sv
 rtl/ncv_dispatch_legal.sv
 rtl/ncv_dispatch.sv
+rtl/ncv_rename_freelist.sv
 rtl/ncv_rename.sv
 rtl/ncv_rob.sv
 rtl/ncv_issue.sv
