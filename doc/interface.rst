@@ -181,7 +181,8 @@ The following table lists every port of ``ncv_top``.
 
 An instruction is transferred when ``dispatch_valid_i`` and
 ``dispatch_ready_o`` are both high at a clock edge. The host must hold the
-payload stable while valid is high and ready is low. The unit accepts at most
+payload stable while valid is high and ready is low, except after a cycle with
+a kill or a commit, when it may withdraw or replace the waiting instruction. The unit accepts at most
 one instruction per cycle. ``dispatch_ready_o`` is low during reset and until
 the register file has been cleared, 32 cycles after reset.
 
@@ -238,6 +239,18 @@ descriptions), with these choices of the implementation.
 * The checks that the V extension leaves to the implementation for vstart
   (instructions that require vstart = 0) raise cause 2.
 
+The following instructions are decoded but their execution is not built in
+this release. They complete with cause 2 (illegal instruction) and have no
+other effect.
+
+* FP: ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfmin``, ``vfmax``, the sign
+  injections, the compares, ``vfclass``, ``vfmerge``, ``vfmv.v.f``, every
+  conversion, ``vfrec7`` and ``vfrsqrt7``.
+* Permutation and mask: ``vrgather``, ``vrgatherei16``, ``vcompress``, the
+  mask-logical instructions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``,
+  ``vmsif.m``, ``vmsof.m``, ``viota.m``, ``vid.v`` and the FP reductions.
+* Memory: strided, indexed and segment forms and fault-only-first loads.
+
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
 vector register and completes with vstart 0. Scalar results are still
 returned: ``vmv.x.s`` and ``vfmv.f.s`` return element 0 of vs2 whatever vl is,
@@ -271,7 +284,8 @@ The following table gives the effect of each host operation.
    * - Commit
      - ``commit_i``
      - Commits the oldest instruction that has been reported and not yet
-       committed. A commit with no such instruction is a host error.
+       committed. The commit may come in the cycle the completion is taken.
+       A commit with no such instruction is a host error.
    * - Kill by tag
      - ``kill_valid_i``, ``kill_tag_i``
      - Discards the instruction that opened tag T and every younger
@@ -327,7 +341,8 @@ are buffered. Nothing of a store reaches AXI before it is committed.
        13 load page fault, 15 store page fault, 19 hardware error
    * - ``vstart``
      - 9
-     - Element index of the fault when ``exc`` is set, otherwise 0
+     - Element index of the fault when ``exc`` is set, otherwise 0. For
+       cause 2 the field is 0 and the host leaves its vstart CSR unchanged.
    * - ``vl_trim``
      - 1
      - Fault-only-first load trimmed vl
@@ -474,9 +489,11 @@ ID.
 9 APB and RAS registers
 =======================
 
-The RAS block is an APB slave with 32-bit data. It accepts an access from the
-first cycle after reset. Accesses take two cycles (no wait states) and an
-access to an unmapped address returns PSLVERR. The register map is given in
+The RAS block is an APB slave with 32-bit data. An access may start in the
+first cycle after ``rst_ni`` is released. PREADY stays low during the two
+cycles of the reset synchronizer, which adds wait states to such an access.
+After that every access takes two cycles (no wait states), and an access to
+an unmapped address returns PSLVERR. The register map is given in
 the RAS register table of this specification and in the C header
 ``sw/ncv_ras_regs.h``.
 
@@ -552,3 +569,5 @@ resource in one cycle.
      - Dropped and counted as late, the ID becomes free.
    * - TLB flush with a miss outstanding
      - The response completes the parked element but is not entered.
+   * - Completion of an instruction in the cycle of a kill that discards it
+     - Not offered. ``cmpl_valid_o`` is low for it in the kill cycle.

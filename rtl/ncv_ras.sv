@@ -61,8 +61,9 @@ module ncv_ras
   // --------------------------------------------------------------------------
   // APB access
   // --------------------------------------------------------------------------
-  // Read data is captured in the setup phase, so the access phase drives
-  // registers only. Every access completes without wait states.
+  // Every access completes in its access phase without wait states. Read
+  // data and the error come straight from the address, so an access whose
+  // setup phase fell in reset still returns the right value.
   logic                setup;
   logic                access;
   logic                write;
@@ -280,8 +281,6 @@ module ncv_ras
   // Read data
   // --------------------------------------------------------------------------
   logic [31:0] read_data;
-  logic [31:0] rdata_q;
-  logic        slverr_q;
 
   always_comb begin
     read_data = '0;
@@ -311,21 +310,11 @@ module ncv_ras
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
-    end else if (setup) begin
-      rdata_q  <= apb_req_i.pwrite ? '0 : read_data;
-      slverr_q <= !mapped;
-    end
-  end
-
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = 1'b1;
-    apb_rsp_o.prdata  = rdata_q;
-    apb_rsp_o.pslverr = access && slverr_q;
+    apb_rsp_o.prdata  = (access && !apb_req_i.pwrite) ? read_data : '0;
+    apb_rsp_o.pslverr = access && !mapped;
   end
 
   // --------------------------------------------------------------------------
@@ -341,9 +330,9 @@ module ncv_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> access);
 
   apb_access_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access && $past(
       setup
-  ) && $stable(
+  ) |-> $stable(
       apb_req_i.paddr
   ) && $stable(
       apb_req_i.pwrite

@@ -434,7 +434,8 @@ module ncv_rob
     end
   end
 
-  assign commit_unreported = commit_i && (report_q == head_q);
+  // The host may commit an entry in the cycle its completion is taken
+  assign commit_unreported = commit_i && (report_q == head_q) && !(cmpl_valid_o && cmpl_ready_i);
   assign commit_not_done   = commit_i && !entry_done[index_t'(head_q)];
   assign window_ok         = (count <= rob_id_t'(Entries)) && (reported <= count);
 

@@ -479,9 +479,12 @@ module ncv_top
     else $fatal(1, "ncv_top supports the default configuration only");
   end
 
+  // The host may withdraw a waiting instruction after a kill or a commit,
+  // because a kill or a trap redirects it
   dispatch_stable_a : assert property (
     @(posedge clk_i) disable iff (!rst_n)
-    dispatch_valid_i && !dispatch_ready_o |=> dispatch_valid_i && $stable(dispatch_req_i)
+    dispatch_valid_i && !dispatch_ready_o && !kill_valid_i && !commit_i
+    |=> dispatch_valid_i && $stable(dispatch_req_i)
   );
 
   cmpl_stable_a : assert property (

@@ -104,8 +104,9 @@ struct Inputs {
 // Reference model, cycle by cycle from the register table
 // ----------------------------------------------------------------------------
 // Events are registered on entry, so an event presented in cycle t changes
-// the registers at the end of cycle t + 1. Read data is captured in the setup
-// phase, and writes take effect at the end of the access phase.
+// the registers at the end of cycle t + 1. Read data is taken in the access
+// phase from the registers of that cycle, and writes take effect at the end
+// of the access phase.
 struct Model {
   uint32_t enable = 0;
   uint32_t status = 0;
@@ -118,8 +119,8 @@ struct Model {
   uint64_t log_addr = 0;
   std::array<Event, kPorts> events_q{};
   uint32_t quarantined_q = 0;
-  uint32_t rdata_q = 0;
-  bool slverr_q = false;
+
+
 
   uint32_t read(uint32_t addr) const {
     if (!mapped(addr)) return 0;
@@ -158,12 +159,6 @@ struct Model {
       if ((apb.pstrb >> byte) & 1) mask |= 0xffu << (8 * byte);
     const uint32_t data = apb.pwdata & mask;
     auto merge = [&](uint32_t old, uint32_t width_mask) { return ((old & ~mask) | data) & width_mask; };
-
-    // The setup phase samples the registers before this edge
-    if (setup) {
-      rdata_q = apb.pwrite ? 0 : read(apb.paddr);
-      slverr_q = !mapped(apb.paddr);
-    }
 
     std::array<uint32_t, kClasses> inc{};
     uint32_t hit = 0;
@@ -243,9 +238,10 @@ class Bench {
     expect(dut_->irq_o == model_.irq(), "irq differs from model");
     expect(dut_->wdog_limit_o == model_.wdog, "watchdog limit output differs");
     if (access) {
-      expect(dut_->pslverr_o == model_.slverr_q, "pslverr differs from model");
-      if (!in.apb.pwrite && dut_->prdata_o != model_.rdata_q) {
-        std::printf("       read of %03x returned %08x, model %08x\n", in.apb.paddr, dut_->prdata_o, model_.rdata_q);
+      const uint32_t expect_rdata = in.apb.pwrite ? 0 : model_.read(in.apb.paddr);
+      expect(dut_->pslverr_o == !mapped(in.apb.paddr), "pslverr differs from model");
+      if (!in.apb.pwrite && dut_->prdata_o != expect_rdata) {
+        std::printf("       read of %03x returned %08x, model %08x\n", in.apb.paddr, dut_->prdata_o, expect_rdata);
         expect(false, "prdata differs from model");
       }
       last_rdata_ = dut_->prdata_o;
@@ -291,6 +287,7 @@ class Bench {
   }
 
   void set_event_rate(unsigned percent) { event_rate_ = percent; }
+  void set_quarantined(uint32_t level) { quarantined_level_ = level; }
   Model& model() { return model_; }
   Vncv_ras_tb& dut() { return *dut_; }
   std::mt19937_64& rng() { return rng_; }
@@ -300,6 +297,7 @@ class Bench {
  private:
   void transfer(uint32_t addr, bool write, uint32_t data, uint32_t strb) {
     Inputs in;
+    in.quarantined = quarantined_level_;
     in.apb = Apb{true, false, write, addr, data, strb};
     cycle(in);
     in.apb.penable = true;
@@ -351,6 +349,7 @@ class Bench {
   Model model_;
   std::mt19937_64 rng_;
   unsigned event_rate_ = 0;
+  uint32_t quarantined_level_ = 0;
   uint32_t last_rdata_ = 0;
   bool last_slverr_ = false;
   unsigned long cycles_ = 0;
@@ -400,7 +399,9 @@ void test_read_write(Bench& bench) {
   in.quarantined = 17;
   bench.cycle(in);
   bench.cycle(in);
+  bench.set_quarantined(17);
   bench.expect_eq(bench.read(kRegQuarantined), 17, "QUARANTINED gauge");
+  bench.set_quarantined(0);
 }
 
 void test_slverr(Bench& bench) {
