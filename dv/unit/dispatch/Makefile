@@ -22,6 +22,7 @@ test: $(BUILD_DIR)/Vncv_dispatch_tb
 
 # The shared package holds parameters of every unit, most unused here
 $(BUILD_DIR)/Vncv_dispatch_tb: $(SOURCES) ncv_dispatch_test.cpp
+	mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 -Wall -Wno-UNUSEDPARAM --assert \
 	  --top-module ncv_dispatch_tb --Mdir $(BUILD_DIR) -o Vncv_dispatch_tb \
 	  $(SOURCES) $(abspath ncv_dispatch_test.cpp)

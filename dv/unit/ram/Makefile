@@ -18,6 +18,7 @@ test: $(BUILD_DIR)/Vncv_ram_tb
 	$(BUILD_DIR)/Vncv_ram_tb
 
 $(BUILD_DIR)/Vncv_ram_tb: $(SOURCES) ncv_ram_test.cpp
+	mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 -Wall --assert --vpi \
 	  --top-module ncv_ram_tb --Mdir $(BUILD_DIR) -o Vncv_ram_tb \
 	  $(SOURCES) $(abspath ncv_ram_test.cpp)

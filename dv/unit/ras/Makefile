@@ -20,6 +20,7 @@ test: $(BUILD_DIR)/Vncv_ras_tb
 	$(BUILD_DIR)/Vncv_ras_tb
 
 $(BUILD_DIR)/Vncv_ras_tb: $(SOURCES) ncv_ras_test.cpp $(ROOT)/sw/ncv_ras_regs.h
+	mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 -Wall $(LINT_WAIVERS) --assert \
 	  -CFLAGS -I$(ROOT)/sw \
 	  --top-module ncv_ras_tb --Mdir $(BUILD_DIR) -o Vncv_ras_tb \

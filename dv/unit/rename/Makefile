@@ -34,11 +34,13 @@ rob: $(BUILD_DIR)/rob/Vncv_rob_tb
 	@for seed in $(SEEDS); do $< $$seed $(CYCLES) || exit 1; done
 
 $(BUILD_DIR)/rename/Vncv_rename_tb: $(RENAME_SOURCES) ncv_rename_test.cpp
+	mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_FLAGS) --top-module ncv_rename_tb \
 	  --Mdir $(BUILD_DIR)/rename -o Vncv_rename_tb \
 	  $(RENAME_SOURCES) $(abspath ncv_rename_test.cpp)
 
 $(BUILD_DIR)/rob/Vncv_rob_tb: $(ROB_SOURCES) ncv_rob_test.cpp
+	mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_FLAGS) --top-module ncv_rob_tb \
 	  --Mdir $(BUILD_DIR)/rob -o Vncv_rob_tb \
 	  $(ROB_SOURCES) $(abspath ncv_rob_test.cpp)

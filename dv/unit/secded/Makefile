@@ -17,6 +17,7 @@ test: $(BUILD_DIR)/Vncv_secded_tb
 	$(BUILD_DIR)/Vncv_secded_tb
 
 $(BUILD_DIR)/Vncv_secded_tb: $(SOURCES) ncv_secded_test.cpp
+	mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 -Wall --assert \
 	  --top-module ncv_secded_tb --Mdir $(BUILD_DIR) -o Vncv_secded_tb \
 	  $(SOURCES) $(abspath ncv_secded_test.cpp)
