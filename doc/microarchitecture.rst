@@ -209,8 +209,11 @@ reset. Dispatch is held off until the clear is done.
 =================
 
 Stage counts follow the thesis's inequality for the fewest stages per
-functional unit, P >= t_i / (t - C_i - t_p), with t = 2.5 ns. The figures in
-the following table are the planning estimates with C_i + t_p = 0.3 ns.
+functional unit, P >= t_i / (t - C_i - t_p), with t = 2.5 ns and
+C_i + t_p = 0.3 ns. Where the table gives a measured t_i, it is the delay of
+the unpipelined lane function after Yosys and ABC mapping onto the ASAP7 RVT
+cells at the slow corner, timed by OpenSTA with ideal wires and a 3.9 fF load.
+The other figures are the planning estimates.
 
 .. list-table:: Pipe stages
    :header-rows: 1
@@ -221,15 +224,15 @@ the following table are the planning estimates with C_i + t_p = 0.3 ns.
      - Stages
    * - ALU
      - integer
-     - 1.6
+     - 1.08 (measured)
      - 1
    * - ALU fixed point
      - integer
-     - 2.8
+     - 2.19 (measured, two halves of 1.04 and 1.15)
      - 2
    * - MUL
      - multiply/FP
-     - 5.5
+     - 3.4 (measured)
      - 3
    * - DIV
      - multiply/FP
@@ -243,6 +246,13 @@ the following table are the planning estimates with C_i + t_p = 0.3 ns.
      - permute
      - 1.8
      - 1 per beat, plus the reduction fold
+
+The inequality allows one fixed-point stage and two multiplier stages. The
+fixed-point path keeps two stages, because its 2.19 ns leaves no room for the
+operand select and the old-destination merge. The multiplier keeps three,
+because a two-stage split would cut the partial-product tree in the middle
+of a carry-save level. The divider retires one element per lane every
+SEW / 2 + 2 cycles, with all four lanes in parallel.
 
 Each pipe accepts one beat per cycle except the iterative ones, and stalls
 only when its result queue toward the register file is full.
