@@ -1,6 +1,7 @@
 rtl/ncv_pkg.sv
 rtl/ncv_dispatch_pkg.sv
 rtl/ncv_ialu_pkg.sv
+rtl/ncv_issue_pkg.sv
 rtl/ncv_lsu_pkg.sv
 rtl/ncv_rst_sync.sv
 rtl/ncv_secded_pkg.sv
@@ -15,6 +16,11 @@ rtl/ncv_dispatch.sv
 rtl/ncv_rename_freelist.sv
 rtl/ncv_rename.sv
 rtl/ncv_rob.sv
+rtl/ncv_issue_fifo.sv
+rtl/ncv_issue_scoreboard.sv
+rtl/ncv_issue_queue.sv
+rtl/ncv_issue_seq.sv
+rtl/ncv_issue_store_seq.sv
 rtl/ncv_issue.sv
 rtl/ncv_vrf_arb.sv
 rtl/ncv_vrf_bank.sv

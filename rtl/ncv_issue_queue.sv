@@ -1,0 +1,202 @@
+// ============================================================================
+// ncv_issue_queue.sv
+// Eight-entry issue queue with age-matrix select
+// ============================================================================
+
+module ncv_issue_queue
+  import ncv_pkg::*;
+  import ncv_issue_pkg::*;
+#(
+    parameter int unsigned Entries     = QueueEntries,
+    parameter bit          InOrder     = 1'b0,
+    parameter bit          HoldChained = 1'b0,
+    parameter bit          HoldOffer   = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic         insert_i,
+    input  queue_entry_t entry_i,
+    output logic         ready_o,
+
+    input flush_t flush_i,
+
+    // Registers that satisfy need_all and need_first
+    input preg_vec_t source_ready_i,
+    input preg_vec_t first_ready_i,
+    input preg_vec_t load_pending_i,
+
+    // Pipes that can take an instruction this cycle, by entry pipe bit
+    input  logic         [1:0] pipe_avail_i,
+    output logic               cand_valid_o,
+    output queue_entry_t       cand_o,
+    input  logic               take_i
+);
+
+  localparam int unsigned IdxW = $clog2(Entries);
+
+  logic         [Entries-1:0]              valid_q;
+  queue_entry_t [Entries-1:0]              entry_q;
+  logic         [Entries-1:0][Entries-1:0] older_q;
+
+  logic         [Entries-1:0]              wake;
+  logic         [Entries-1:0]              held;
+  logic         [Entries-1:0]              blocked;
+  logic         [Entries-1:0]              eligible;
+  logic         [Entries-1:0]              pick;
+  logic         [Entries-1:0]              pick_age;
+  logic         [Entries-1:0]              flushed;
+  logic         [   IdxW-1:0]              free_idx;
+
+  // --------------------------------------------------------------------------
+  // Wake-up
+  // --------------------------------------------------------------------------
+
+  for (genvar idx = 0; idx < Entries; idx++) begin : g_wake
+    logic [Entries-1:0] older_same_pipe;
+
+    assign wake[idx] = ((entry_q[idx].need_all & ~source_ready_i) == '0) &&
+                       ((entry_q[idx].need_first & ~first_ready_i) == '0);
+
+    // A consumer of a load still being written may hold its sequencer
+    // indefinitely, so it goes only when no older entry wants that pipe.
+    for (genvar other = 0; other < Entries; other++) begin : g_older
+      assign older_same_pipe[other] = valid_q[other] && older_q[other][idx] &&
+                                      entry_q[other].pipe == entry_q[idx].pipe;
+    end
+
+    assign held[idx] = HoldChained && ((entry_q[idx].need_all & load_pending_i) != '0);
+    assign blocked[idx] = held[idx] && (older_same_pipe != '0);
+
+    assign eligible[idx] = valid_q[idx] && wake[idx] && !blocked[idx] &&
+                           pipe_avail_i[entry_q[idx].pipe] && !flush_i.valid;
+  end
+
+  // --------------------------------------------------------------------------
+  // Select
+  // --------------------------------------------------------------------------
+
+  for (genvar idx = 0; idx < Entries; idx++) begin : g_pick
+    logic [Entries-1:0] older_col;
+
+    for (genvar other = 0; other < Entries; other++) begin : g_col
+      assign older_col[other] = older_q[other][idx];
+    end
+
+    if (InOrder) begin : g_in_order
+      assign pick_age[idx] = eligible[idx] && ((valid_q & older_col) == '0);
+    end else begin : g_oldest_ready
+      assign pick_age[idx] = eligible[idx] && ((eligible & older_col) == '0);
+    end
+  end
+
+  // An offer that was not taken is repeated until taken or flushed, so an
+  // older entry waking up cannot change a pending hand-off
+  if (HoldOffer) begin : g_hold_offer
+    logic [Entries-1:0] offer_q;
+    logic [Entries-1:0] offered;
+
+    assign offered = offer_q & eligible;
+    assign pick    = (offered != '0) ? offered : pick_age;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) offer_q <= '0;
+      else offer_q <= take_i ? '0 : pick;
+    end
+  end else begin : g_no_offer
+    assign pick = pick_age;
+  end
+
+  always_comb begin
+    cand_o = '0;
+    for (int idx = 0; idx < Entries; idx++) begin
+      if (pick[idx]) cand_o |= entry_q[idx];
+    end
+  end
+
+  assign cand_valid_o = pick != '0;
+
+  // --------------------------------------------------------------------------
+  // Insert and remove
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    free_idx = '0;
+    for (int idx = Entries - 1; idx >= 0; idx--) begin
+      if (!valid_q[idx]) free_idx = IdxW'(idx);
+    end
+  end
+
+  for (genvar idx = 0; idx < Entries; idx++) begin : g_flush
+    assign flushed[idx] = valid_q[idx] && flush_hits(flush_i, entry_q[idx].ruop.rob_id);
+  end
+
+  assign ready_o = !(&valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      older_q <= '0;
+    end else begin
+      valid_q <= valid_q & ~flushed & ~(take_i ? pick : '0);
+      if (insert_i) begin
+        valid_q[free_idx] <= 1'b1;
+        for (int idx = 0; idx < Entries; idx++) begin
+          older_q[idx][free_idx] <= valid_q[idx];
+          older_q[free_idx][idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_i) entry_q[free_idx] <= entry_i;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property ($onehot0(pick))
+  else $error("more than one entry selected");
+
+  assert property (insert_i |-> ready_o)
+  else $error("insert into a full queue");
+
+  assert property (insert_i |-> !valid_q[free_idx])
+  else $error("insert over a valid entry");
+
+  assert property (take_i |-> cand_valid_o)
+  else $error("take without a candidate");
+
+  assert property (cand_valid_o |-> !flush_i.valid)
+  else $error("select in a flush cycle");
+
+  if (HoldOffer) begin : g_offer_check
+    assert property (cand_valid_o && !take_i |=> flush_i.valid || cand_valid_o)
+    else $error("offer withdrawn before it was taken");
+
+    assert property (cand_valid_o && !take_i |=> flush_i.valid || $stable(cand_o))
+    else $error("offer changed before it was taken");
+  end
+
+  // Age order is a strict order over the valid entries
+  for (genvar row = 0; row < Entries; row++) begin : g_age_row
+    for (genvar col = row + 1; col < Entries; col++) begin : g_age_col
+      assert property (valid_q[row] && valid_q[col] |-> older_q[row][col] != older_q[col][row])
+      else $error("age matrix inconsistent");
+
+      assert property (valid_q[row] && valid_q[col] |-> older_q[row][col] == rob_older(
+          entry_q[row].ruop.rob_id, entry_q[col].ruop.rob_id
+      ))
+      else $error("age matrix disagrees with ROB order");
+    end
+  end
+`endif
+
+endmodule
