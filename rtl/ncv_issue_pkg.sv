@@ -104,8 +104,16 @@ package ncv_issue_pkg;
   // Element-group sequencing
   // --------------------------------------------------------------------------
 
-  function automatic count_t stream_beats(count_t groups, shift_t shift);
-    return count_t'((groups - count_t'(1)) >> shift) + count_t'(1);
+  // Beats of a stream, never past the end of its own group
+  function automatic count_t stream_beats(count_t groups, shift_t shift, logic [3:0] nregs);
+    count_t beats;
+    beats = count_t'((groups - count_t'(1)) >> shift) + count_t'(1);
+    return (beats > count_t'({nregs, 1'b0})) ? count_t'({nregs, 1'b0}) : beats;
+  endfunction
+
+  // Groups that cover every beat of an operand group
+  function automatic count_t cover_groups(eew_e widest, vopnd_t opnd);
+    return count_t'({opnd_nregs(opnd), 1'b0}) << (shift_t'(widest) - shift_t'(opnd.eew));
   endfunction
 
   function automatic shift_t opnd_shift(eew_e widest, vopnd_t opnd);
@@ -154,16 +162,31 @@ package ncv_issue_pkg;
       nregs = opnd_nregs(uop.vd);
     end
 
-    info.widest            = widest;
-    info.groups            = count_t'({nregs, 1'b0});
-    info.shift[StreamVs1]  = opnd_shift(widest, uop.vs1);
-    info.shift[StreamVs2]  = opnd_shift(widest, uop.vs2);
-    info.shift[StreamVd]   = opnd_shift(widest, uop.vd);
+    // A narrowing result into a fractional group has more destination beats
+    // than its source groups cover
+    info.widest = widest;
+    info.groups = count_t'({nregs, 1'b0});
+    if (rd_vs1 && !uop.vs1.is_mask && cover_groups(widest, uop.vs1) > info.groups) begin
+      info.groups = cover_groups(widest, uop.vs1);
+    end
+    if (uop.vs2.valid && !uop.vs2.is_mask && cover_groups(widest, uop.vs2) > info.groups) begin
+      info.groups = cover_groups(widest, uop.vs2);
+    end
+    if (use_vd && !uop.vd.is_mask && cover_groups(widest, uop.vd) > info.groups) begin
+      info.groups = cover_groups(widest, uop.vd);
+    end
+    info.shift[StreamVs1] = opnd_shift(widest, uop.vs1);
+    info.shift[StreamVs2] = opnd_shift(widest, uop.vs2);
+    info.shift[StreamVd] = opnd_shift(widest, uop.vd);
     info.shift[StreamMask] = shift_t'(widest) + shift_t'(3);
-    info.beats[StreamVs1]  = rd_vs1 ? stream_beats(info.groups, info.shift[StreamVs1]) : '0;
-    info.beats[StreamVs2]  = uop.vs2.valid ? stream_beats(info.groups, info.shift[StreamVs2]) : '0;
-    info.beats[StreamVd]   = uop.vd_read ? stream_beats(info.groups, info.shift[StreamVd]) : '0;
-    info.beats[StreamMask] = uop.masked ? stream_beats(info.groups, info.shift[StreamMask]) : '0;
+    info.beats[StreamVs1] = rd_vs1 ?
+        stream_beats(info.groups, info.shift[StreamVs1], opnd_nregs(uop.vs1)) : '0;
+    info.beats[StreamVs2] = uop.vs2.valid ?
+        stream_beats(info.groups, info.shift[StreamVs2], opnd_nregs(uop.vs2)) : '0;
+    info.beats[StreamVd] = uop.vd_read ?
+        stream_beats(info.groups, info.shift[StreamVd], opnd_nregs(uop.vd)) : '0;
+    info.beats[StreamMask] = uop.masked ? stream_beats(info.groups, info.shift[StreamMask], 4'd1) :
+        '0;
     return info;
   endfunction
 

@@ -242,6 +242,7 @@ module tb_issue;
   function automatic int group_count(uop_t uop);
     int widest;
     int regs;
+    int groups;
     widest = widest_bytes(uop);
     regs   = 0;
     if (vs1_read(uop) && !uop.vs1.is_mask && (1 << uop.vs1.eew) == widest)
@@ -256,7 +257,18 @@ module tb_issue;
         ) > regs)
       regs = opnd_regs(uop.vd);
     if (regs == 0) regs = nregs_of(uop.lmul);
-    return 2 * regs;
+    groups = 2 * regs;
+    // Enough groups to cover every beat of every operand group
+    if (vs1_read(uop) && !uop.vs1.is_mask &&
+        2 * opnd_regs(uop.vs1) * (widest >> uop.vs1.eew) > groups)
+      groups = 2 * opnd_regs(uop.vs1) * (widest >> uop.vs1.eew);
+    if (uop.vs2.valid && !uop.vs2.is_mask &&
+        2 * opnd_regs(uop.vs2) * (widest >> uop.vs2.eew) > groups)
+      groups = 2 * opnd_regs(uop.vs2) * (widest >> uop.vs2.eew);
+    if ((uop.vd_write || uop.vd_read) && !uop.vd.is_mask &&
+        2 * opnd_regs(uop.vd) * (widest >> uop.vd.eew) > groups)
+      groups = 2 * opnd_regs(uop.vd) * (widest >> uop.vd.eew);
+    return groups;
   endfunction
 
   // Beat of a group holding element first_elem, as {register, beat}
@@ -295,7 +307,13 @@ module tb_issue;
     if (vs1_read(uop)) begin
       index = opnd_beat_index(uop.vs1, first_elem);
       preg  = instr.ruop.vs1_preg[index/2];
-      if (got.vs1 != beat_value(
+      if (index >= 2 * opnd_regs(uop.vs1)) begin
+        if (got.vs1 != '0 || got.vs1_poison != '0) begin
+          $error("pipe %0d: rob %0d group %0d vs1 past its group is not zero", pipe_num,
+                 instr.ruop.rob_id, group);
+          errors++;
+        end
+      end else if (got.vs1 != beat_value(
               gen[preg], preg, index % 2
           ) || got.vs1_poison != beat_poison(
               gen[preg], preg, index % 2
@@ -308,7 +326,13 @@ module tb_issue;
     if (uop.vs2.valid) begin
       index = opnd_beat_index(uop.vs2, first_elem);
       preg  = instr.ruop.vs2_preg[index/2];
-      if (got.vs2 != beat_value(
+      if (index >= 2 * opnd_regs(uop.vs2)) begin
+        if (got.vs2 != '0 || got.vs2_poison != '0) begin
+          $error("pipe %0d: rob %0d group %0d vs2 past its group is not zero", pipe_num,
+                 instr.ruop.rob_id, group);
+          errors++;
+        end
+      end else if (got.vs2 != beat_value(
               gen[preg], preg, index % 2
           ) || got.vs2_poison != beat_poison(
               gen[preg], preg, index % 2
@@ -321,7 +345,13 @@ module tb_issue;
     if (uop.vd_read) begin
       index = opnd_beat_index(uop.vd, first_elem);
       preg  = instr.ruop.vd_old_preg[index/2];
-      if (got.vd != beat_value(
+      if (index >= 2 * opnd_regs(uop.vd)) begin
+        if (got.vd != '0 || got.vd_poison != '0) begin
+          $error("pipe %0d: rob %0d group %0d vd past its group is not zero", pipe_num,
+                 instr.ruop.rob_id, group);
+          errors++;
+        end
+      end else if (got.vd != beat_value(
               gen[preg], preg, index % 2
           ) || got.vd_poison != beat_poison(
               gen[preg], preg, index % 2
