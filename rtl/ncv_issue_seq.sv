@@ -250,7 +250,7 @@ module ncv_issue_seq
 
     // A beat is reused by 2^shift groups and leaves after the last of them.
     // Groups past the end of a stream's own group take zeros.
-    assign needed[st] = count_t'(group_q >> cur_info.shift[st]) < cur_info.beats[st];
+    assign needed[st] = (count_t'(group_q) >> cur_info.shift[st]) < cur_info.beats[st];
     assign reuse_mask = 8'((9'd1 << cur_info.shift[st]) - 9'd1);
     assign pop[st]    = accept && needed[st] &&
                         (last_group || ({4'd0, group_q} & reuse_mask) == reuse_mask);
