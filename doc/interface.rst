@@ -233,7 +233,9 @@ of the RISC-V V extension 1.0 (sections 3 to 7 and the instruction
 descriptions), with these choices of the implementation.
 
 * Half-precision FP (SEW 16 with an FP opcode) and SEW 8 FP are illegal.
-* An FP instruction that rounds is illegal when ``frm`` is 5, 6 or 7.
+* Every vector FP instruction (funct3 OPFVV or OPFVF, including moves,
+  compares and ``vfmv.f.s``) is illegal when ``frm`` is 5, 6 or 7, also at
+  vl = 0. The V extension reserves this case.
 * ``vset{i}vl{i}`` encodings are illegal in the unit.
 * Encodings of later extensions (Zvfh, Zvbb, Zvfbfwma) are illegal.
 * The checks that the V extension leaves to the implementation for vstart
