@@ -3,6 +3,7 @@ rtl/ncv_dispatch_pkg.sv
 rtl/ncv_ialu_pkg.sv
 rtl/ncv_issue_pkg.sv
 rtl/ncv_lsu_pkg.sv
+rtl/ncv_mem_pkg.sv
 rtl/ncv_rst_sync.sv
 rtl/ncv_secded_pkg.sv
 rtl/ncv_secded_enc.sv
@@ -41,6 +42,13 @@ rtl/ncv_perm_xbar.sv
 rtl/ncv_perm_redalu.sv
 rtl/ncv_perm.sv
 rtl/ncv_agu.sv
+rtl/ncv_mem_rd_ids.sv
+rtl/ncv_mem_wr_ids.sv
+rtl/ncv_mem_wdog.sv
+rtl/ncv_mem_rdeng.sv
+rtl/ncv_mem_readout.sv
+rtl/ncv_mem_stq.sv
+rtl/ncv_mem_wreng.sv
 rtl/ncv_mem.sv
 rtl/ncv_ras.sv
 rtl/ncv_top.sv

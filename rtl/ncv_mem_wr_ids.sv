@@ -198,8 +198,10 @@ module ncv_mem_wr_ids
   // --------------------------------------------------------------------------
 
   logic [NumIds-1:0] timeout_ids;
+  logic              w_counted;
 
   assign timeout_ids = timeout_o ? expire_pick : '0;
+  assign w_counted   = w_done_i && busy_q[w_done_id_i] && !timeout_ids[w_done_id_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,11 +242,13 @@ module ncv_mem_wr_ids
         end
       end
 
-      // A W burst of a write already timed out is ignored
-      if (w_done_i && busy_q[w_done_id_i] && !timeout_ids[w_done_id_i]) begin
+      // A W burst of a write already timed out is ignored. A W burst and a
+      // B response on different IDs in one cycle update both counts.
+      if (w_counted) begin
         wcount_q[w_done_id_i] <= wcount_q[w_done_id_i] + CountW'(1)
                                  - CountW'(b_busy && b_id_i == w_done_id_i);
-      end else if (b_busy) begin
+      end
+      if (b_busy && !(w_counted && b_id_i == w_done_id_i)) begin
         wcount_q[b_id_i] <= wcount_q[b_id_i] - CountW'(1);
       end
 

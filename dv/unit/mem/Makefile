@@ -11,16 +11,48 @@ BENCHES   := rd_ids wr_ids
 COMMON := $(ROOT)/rtl/ncv_pkg.sv \
           $(ROOT)/rtl/ncv_mem_wdog.sv
 
+MEM_SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
+               $(ROOT)/rtl/ncv_lsu_pkg.sv \
+               $(ROOT)/rtl/ncv_secded_pkg.sv \
+               $(ROOT)/rtl/ncv_mem_pkg.sv \
+               $(ROOT)/rtl/ncv_secded_enc.sv \
+               $(ROOT)/rtl/ncv_secded_dec.sv \
+               $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
+               $(ROOT)/rtl/macros/fakeregfile_64x64.sv \
+               $(ROOT)/rtl/macros/fakeregfile_128x64.sv \
+               $(ROOT)/rtl/ncv_ram_1r1w.sv \
+               $(ROOT)/rtl/ncv_fifo.sv \
+               $(ROOT)/rtl/ncv_mem_wdog.sv \
+               $(ROOT)/rtl/ncv_mem_rd_ids.sv \
+               $(ROOT)/rtl/ncv_mem_wr_ids.sv \
+               $(ROOT)/rtl/ncv_mem_rdeng.sv \
+               $(ROOT)/rtl/ncv_mem_readout.sv \
+               $(ROOT)/rtl/ncv_mem_stq.sv \
+               $(ROOT)/rtl/ncv_mem_wreng.sv \
+               $(ROOT)/rtl/ncv_mem.sv \
+               ncv_mem_tb.sv
+
 # The shared package holds parameters of every unit, most unused here. The
 # assertions sample rst_ni synchronously by design.
 VFLAGS := --binary -j 2 -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --assert --timing
 
 .PHONY: test
-test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb)
+test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb) $(BUILD_DIR)/mem/Vtb
 	set -e; for bench in $(BENCHES); do \
 	  $(BUILD_DIR)/$$bench/Vtb | tee $(BUILD_DIR)/$$bench.log; \
 	  grep -q "^PASS ncv_mem_$$bench" $(BUILD_DIR)/$$bench.log; \
 	done
+	$(BUILD_DIR)/mem/Vtb | tee $(BUILD_DIR)/mem.log
+	grep -q "^PASS ncv_mem$$" $(BUILD_DIR)/mem.log
+
+# The memory and VRF models in the testbench update their own records with
+# blocking assignments inside clocked blocks, and read only the fields of the
+# port structs that they check.
+TB_FLAGS := -Wno-BLKSEQ -Wno-UNUSEDSIGNAL
+
+$(BUILD_DIR)/mem/Vtb: $(MEM_SOURCES)
+	mkdir -p $(BUILD_DIR)/mem
+	$(VERILATOR) $(VFLAGS) $(TB_FLAGS) --top-module ncv_mem_tb --Mdir $(BUILD_DIR)/mem -o Vtb $^
 
 $(BUILD_DIR)/%/Vtb: $(COMMON) $(ROOT)/rtl/ncv_mem_%.sv ncv_mem_%_tb.sv
 	mkdir -p $(BUILD_DIR)/$*

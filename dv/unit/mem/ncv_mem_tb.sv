@@ -1,0 +1,934 @@
+// ============================================================================
+// ncv_mem_tb.sv
+// Memory engine tests against a byte-level reference
+// ============================================================================
+
+module ncv_mem_tb;
+  import ncv_pkg::*;
+  import ncv_lsu_pkg::*;
+
+  localparam int unsigned MaxInsns = 64;
+  localparam int unsigned GroupBytes = MaxGroup * Vlen / 8;
+
+  // --------------------------------------------------------------------------
+  // Design under test
+  // --------------------------------------------------------------------------
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              axi_rst_n;
+  logic                              lsu_valid;
+  logic                              lsu_ready;
+  lsu_xfer_t                         lsu_xfer;
+  lsu_rsp_t                          lsu_rsp;
+  logic                              alloc_valid;
+  logic         [               2:0] alloc_count;
+  logic                              sb_valid;
+  logic                              sb_ready;
+  store_beat_t                       sb;
+  logic                              rd_valid;
+  vrf_rd_req_t                       rd_req;
+  logic                              rd_gnt;
+  logic                              rd_rsp_valid;
+  vrf_rd_rsp_t                       rd_rsp;
+  logic                              wr_valid;
+  logic                              wr_ready;
+  vrf_wr_req_t                       wr;
+  logic                              ld_status_valid;
+  status_t                           ld_status;
+  logic                              st_status_valid;
+  status_t                           st_status;
+  commit_t                           commit;
+  flush_t                            flush;
+  ncv_axi_req_t                      axi_req;
+  ncv_axi_rsp_t                      axi_rsp;
+  ras_event_t   [NumRasMemPorts-1:0] ras_event;
+  logic         [    QuarCountW-1:0] quarantined;
+  logic         [    WdogLimitW-1:0] wdog_limit;
+  logic                              mem_idle;
+
+  ncv_mem dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .axi_rst_ni          (axi_rst_n),
+      .lsu_req_valid_i     (lsu_valid),
+      .lsu_req_ready_o     (lsu_ready),
+      .lsu_req_i           (lsu_xfer),
+      .lsu_rsp_o           (lsu_rsp),
+      .row_alloc_valid_i   (alloc_valid),
+      .row_alloc_count_i   (alloc_count),
+      .store_beat_valid_i  (sb_valid),
+      .store_beat_ready_o  (sb_ready),
+      .store_beat_i        (sb),
+      .rd_valid_o          (rd_valid),
+      .rd_req_o            (rd_req),
+      .rd_gnt_i            (rd_gnt),
+      .rd_rsp_valid_i      (rd_rsp_valid),
+      .rd_rsp_i            (rd_rsp),
+      .wr_valid_o          (wr_valid),
+      .wr_ready_i          (wr_ready),
+      .wr_o                (wr),
+      .load_status_valid_o (ld_status_valid),
+      .load_status_o       (ld_status),
+      .store_status_valid_o(st_status_valid),
+      .store_status_o      (st_status),
+      .commit_i            (commit),
+      .flush_i             (flush),
+      .axi_req_o           (axi_req),
+      .axi_rsp_i           (axi_rsp),
+      .ras_event_o         (ras_event),
+      .quarantined_o       (quarantined),
+      .wdog_limit_i        (wdog_limit),
+      .mem_idle_o          (mem_idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int unsigned cycle;
+  int unsigned errors;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR %0d: %s", cycle, msg);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Instruction records
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    bit              used;
+    bit              is_store;
+    int unsigned     eew;
+    int unsigned     vl;
+    int unsigned     vstart;
+    bit              masked;
+    bit [Vlen-1:0]   mask;
+    bit              vta;
+    bit              vma;
+    bit              ff;
+    int unsigned     nregs;
+    longint unsigned base;
+    int unsigned     vd_preg[MaxGroup];
+    int unsigned     vd_old_preg[MaxGroup];
+    int              fault_burst;
+    exc_cause_e      fault_cause;
+    int              fault_elem;
+    bit [7:0]        data[GroupBytes];
+    int unsigned     written[MaxGroupBeats];
+    bit              status_seen;
+    status_t         status;
+    bit              committed;
+  } insn_t;
+
+  insn_t       insns    [MaxInsns];
+
+  // --------------------------------------------------------------------------
+  // Memory and reference
+  // --------------------------------------------------------------------------
+
+  bit    [7:0] mem      [longint unsigned];
+  bit    [7:0] ref_mem  [longint unsigned];
+  bit          err_block[longint unsigned];
+
+  function automatic bit [7:0] initial_byte(longint unsigned addr);
+    return 8'(addr * 37 + (addr >> 8) * 11 + 5);
+  endfunction
+
+  function automatic bit [7:0] mem_byte(longint unsigned addr);
+    return mem.exists(addr) ? mem[addr] : initial_byte(addr);
+  endfunction
+
+  function automatic bit [7:0] ref_byte(longint unsigned addr);
+    return ref_mem.exists(addr) ? ref_mem[addr] : initial_byte(addr);
+  endfunction
+
+  bit [511:0] vrf_model[NumPhysRegs];
+
+  function automatic bit elem_active(int id, int e);
+    return e >= insns[id].vstart && e < insns[id].vl && (!insns[id].masked || insns[id].mask[e]);
+  endfunction
+
+  // Lowest fault the reference expects: the injected translation fault and
+  // the lowest active element with a byte in an error block
+  function automatic int expected_fault(int id, output exc_cause_e cause);
+    int eb;
+    int f;
+    eb    = 1 << insns[id].eew;
+    f     = -1;
+    cause = CauseNone;
+    if (insns[id].fault_burst >= 0) begin
+      f     = insns[id].fault_elem;
+      cause = insns[id].fault_cause;
+    end
+    for (int e = 0; e < int'(insns[id].vl); e++) begin
+      if (elem_active(id, e) && (f < 0 || e < f)) begin
+        for (int b = 0; b < eb; b++) begin
+          if (err_block.exists((insns[id].base + 64'(e * eb + b)) >> 5)) begin
+            f     = e;
+            cause = CauseLoadAccess;
+          end
+        end
+      end
+    end
+    return f;
+  endfunction
+
+  function automatic void check_load(int id);
+    int               eb;
+    int               f;
+    exc_cause_e       cause;
+    bit         [7:0] expect_byte;
+    bit         [7:0] got;
+    int               e;
+    int               k;
+    eb = 1 << insns[id].eew;
+    f  = expected_fault(id, cause);
+    for (int b = 0; b < int'(insns[id].nregs) * 64; b++) begin
+      e = b / eb;
+      k = b / 32;
+      if (e < int'(insns[id].vstart) || (f >= 0 && e >= f)) begin
+        expect_byte = vrf_model[insns[id].vd_old_preg[k/2]][8*(b%64)+:8];
+      end else if (e >= int'(insns[id].vl)) begin
+        expect_byte = insns[id].vta ? 8'hff : vrf_model[insns[id].vd_old_preg[k/2]][8*(b%64)+:8];
+      end else if (insns[id].masked && !insns[id].mask[e]) begin
+        expect_byte = insns[id].vma ? 8'hff : vrf_model[insns[id].vd_old_preg[k/2]][8*(b%64)+:8];
+      end else begin
+        expect_byte = ref_byte(insns[id].base + longint'(b));
+      end
+      got = insns[id].data[b];
+      if (got !== expect_byte) begin
+        fail($sformatf(
+             "load %0d byte %0d element %0d: got %02x expected %02x", id, b, e, got, expect_byte));
+        return;
+      end
+    end
+    for (int beat = 0; beat < int'(insns[id].nregs) * 2; beat++) begin
+      if (insns[id].written[beat] != 1) begin
+        fail($sformatf("load %0d beat %0d written %0d times", id, beat, insns[id].written[beat]));
+      end
+    end
+    if (f >= 0 && insns[id].ff && f > 0) begin
+      if (!insns[id].status.vl_trim || int'(insns[id].status.trim_vl) != f || insns[id].status.exc) begin
+        fail($sformatf("load %0d expected vl trimmed to %0d", id, f));
+      end
+    end else if (f >= 0) begin
+      if (!insns[id].status.exc || insns[id].status.cause != cause
+          || int'(insns[id].status.exc_elem) != f) begin
+        fail($sformatf(
+             "load %0d expected exception %0d at %0d, got exc %0b cause %0d at %0d",
+             id,
+             cause,
+             f,
+             insns[id].status.exc,
+             insns[id].status.cause,
+             insns[id].status.exc_elem
+             ));
+      end
+    end else if (insns[id].status.exc || insns[id].status.vl_trim) begin
+      fail($sformatf("load %0d unexpected exception", id));
+    end
+  endfunction
+
+  // Committed store elements below the fault go to the reference memory
+  function automatic void commit_store(int id);
+    int eb;
+    int f;
+    int lim;
+    eb  = 1 << insns[id].eew;
+    f   = insns[id].fault_burst >= 0 ? insns[id].fault_elem : -1;
+    lim = (f >= 0) ? f : int'(insns[id].vl);
+    for (int e = 0; e < lim; e++) begin
+      if (elem_active(id, e)) begin
+        for (int b = 0; b < eb; b++) begin
+          ref_mem[insns[id].base+64'(e*eb+b)] = insns[id].data[e*eb+b];
+        end
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // VRF model
+  // --------------------------------------------------------------------------
+
+  int unsigned wr_ready_pct;
+  vrf_rd_req_t rd_pipe      [2];
+  bit          rd_pipe_valid[2];
+
+  assign rd_gnt = rd_valid;
+
+  always @(posedge clk) begin
+    rd_pipe_valid[1] <= rd_pipe_valid[0];
+    rd_pipe[1]       <= rd_pipe[0];
+    rd_pipe_valid[0] <= rd_valid && rd_gnt;
+    rd_pipe[0]       <= rd_req;
+  end
+
+  always_comb begin
+    rd_rsp_valid = rd_pipe_valid[1];
+    rd_rsp.data   = rd_pipe[1].beat ? vrf_model[rd_pipe[1].preg][511:256]
+                                    : vrf_model[rd_pipe[1].preg][255:0];
+    rd_rsp.poison = '0;
+  end
+
+  always @(negedge clk) begin
+    wr_ready <= ($urandom_range(99) < wr_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wr_valid && wr_ready) begin
+      automatic int id = int'(wr.rob_id);
+      automatic int found = -1;
+      for (int i = 0; i < int'(insns[id].nregs); i++) begin
+        if (insns[id].vd_preg[i] == int'(wr.preg)) found = i;
+      end
+      if (!insns[id].used || insns[id].is_store || found < 0) begin
+        fail($sformatf("VRF write for rob %0d preg %0d not expected", id, wr.preg));
+      end else begin
+        automatic int k = 2 * found + int'(wr.beat);
+        if (wr.poison != '0) fail($sformatf("load %0d beat %0d written poisoned", id, k));
+        insns[id].written[k]++;
+        for (int b = 0; b < 32; b++) begin
+          insns[id].data[32*k+b] = wr.data[8*b+:8];
+        end
+        if (wr.last != (k == 2 * int'(insns[id].nregs) - 1)) begin
+          fail($sformatf("load %0d last flag wrong on beat %0d", id, k));
+        end
+      end
+    end
+    if (rst_n && ld_status_valid) begin
+      insns[int'(ld_status.rob_id)].status_seen = 1'b1;
+      insns[int'(ld_status.rob_id)].status      = ld_status;
+    end
+    if (rst_n && st_status_valid) begin
+      insns[int'(st_status.rob_id)].status_seen = 1'b1;
+      insns[int'(st_status.rob_id)].status      = st_status;
+    end
+  end
+
+  // RAS events by class
+  int unsigned ras_count[NumRasClasses];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumRasMemPorts; p++) begin
+      if (rst_n && ras_event[p].valid) ras_count[int'(ras_event[p].cls)] += 32'(ras_event[p].count);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AXI memory
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     id;
+    int unsigned     due;
+  } burst_t;
+
+  burst_t      ar_q         [$];
+  burst_t      aw_q         [$];
+  burst_t      b_q          [$];
+  int unsigned latency;
+  int unsigned r_beat;
+  int unsigned w_beat;
+  int unsigned aw_allowed;
+  int unsigned aw_seen;
+  int unsigned ar_seen;
+  int unsigned r_beats_seen;
+  bit          drop_next_b;
+
+  always @(negedge clk) begin
+    axi_rsp.ar_ready <= 1'b1;
+    axi_rsp.aw_ready <= 1'b1;
+    axi_rsp.w_ready  <= ($urandom_range(9) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready) begin
+      ar_q.push_back('{addr: longint'(axi_req.ar.addr), beats: int'(axi_req.ar.len) + 1,
+                     id: int'(axi_req.ar.id), due: cycle + latency});
+      ar_seen++;
+      if (axi_req.ar.size != 3'd5 || axi_req.ar.burst != AxiBurstIncr || axi_req.ar.addr[4:0] != 0
+          || (int'(axi_req.ar.addr[6:5]) + int'(axi_req.ar.len)) > 3) begin
+        fail("AR burst not aligned, sized or bounded");
+      end
+    end
+    if (rst_n && axi_req.aw_valid && axi_rsp.aw_ready) begin
+      aw_q.push_back('{addr: longint'(axi_req.aw.addr), beats: int'(axi_req.aw.len) + 1,
+                     id: int'(axi_req.aw.id), due: 0});
+      aw_seen++;
+      if (aw_seen > aw_allowed) fail("AW for a store that is not committed");
+    end
+    if (rst_n && axi_req.w_valid && axi_rsp.w_ready) begin
+      if (aw_q.size() == 0) begin
+        fail("W beat before its AW");
+      end else begin
+        for (int b = 0; b < 32; b++) begin
+          if (axi_req.w.strb[b]) begin
+            mem[aw_q[0].addr+64'(32*w_beat+b)] = axi_req.w.data[8*b+:8];
+          end
+        end
+        w_beat++;
+        if (axi_req.w.last != (w_beat == aw_q[0].beats)) fail("WLAST wrong");
+        if (w_beat == aw_q[0].beats) begin
+          automatic burst_t done = aw_q.pop_front();
+          done.due = cycle + latency;
+          b_q.push_back(done);
+          w_beat = 0;
+        end
+      end
+    end
+  end
+
+  // R beats in AR order, B in W order
+  always @(negedge clk) begin
+    axi_rsp.r_valid <= 1'b0;
+    axi_rsp.b_valid <= 1'b0;
+    if (rst_n && ar_q.size() != 0 && cycle >= ar_q[0].due) begin
+      automatic longint unsigned addr = ar_q[0].addr + longint'(32 * r_beat);
+      axi_rsp.r_valid <= 1'b1;
+      axi_rsp.r.id    <= AxiIdW'(ar_q[0].id);
+      axi_rsp.r.last  <= (r_beat + 1 == ar_q[0].beats);
+      axi_rsp.r.resp  <= err_block.exists(addr >> 5) ? AxiRespSlverr : AxiRespOkay;
+      for (int b = 0; b < 32; b++) begin
+        axi_rsp.r.data[8*b+:8] <= mem_byte(addr + longint'(b));
+      end
+      r_beats_seen++;
+      r_beat++;
+      if (r_beat == ar_q[0].beats) begin
+        void'(ar_q.pop_front());
+        r_beat = 0;
+      end
+    end
+    if (rst_n && b_q.size() != 0 && cycle >= b_q[0].due) begin
+      automatic burst_t done = b_q.pop_front();
+      if (drop_next_b) begin
+        drop_next_b = 1'b0;
+      end else begin
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b.id    <= AxiIdW'(done.id);
+        axi_rsp.b.resp  <= AxiRespOkay;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Address unit model
+  // --------------------------------------------------------------------------
+
+  // Generates the transfers of C1 and C2 for a unit-stride access, written
+  // from the channel contract rather than from the address unit's RTL.
+  int unsigned bursts_of[MaxInsns];
+
+  // Called at a falling edge. Ready is sampled just before the rising edge,
+  // and the task returns at the falling edge after the transfer was taken.
+  task automatic send(lsu_xfer_t xfer, int rows);
+    bit taken;
+    lsu_valid   = 1'b1;
+    lsu_xfer    = xfer;
+    alloc_valid = rows > 0;
+    alloc_count = 3'(rows);
+    do begin
+      #4;
+      taken = lsu_ready;
+      @(negedge clk);
+      alloc_valid = 1'b0;
+    end while (!taken);
+    lsu_valid = 1'b0;
+  endtask
+
+  task automatic issue(int id);
+    lsu_insn_t       hdr;
+    lsu_req_t        req;
+    int              eb;
+    int              bo;
+    int              first_beat;
+    int              end_beat;
+    int              vbeat;
+    int              left;
+    int              n;
+    int              burst;
+    int              low;
+    bit              live;
+    bit              faulted;
+    longint unsigned vaddr;
+
+    eb              = 1 << insns[id].eew;
+    bo              = int'(insns[id].base % 32);
+    first_beat      = (bo + int'(insns[id].vstart) * eb) / 32;
+    end_beat        = (bo + int'(insns[id].vl) * eb + 31) / 32;
+
+    hdr             = '0;
+    hdr.rob_id      = rob_id_t'(id);
+    hdr.is_store    = insns[id].is_store;
+    hdr.mop         = MopUnit;
+    hdr.kind        = insns[id].ff ? UnitFaultFirst : UnitNormal;
+    hdr.eew         = eew_e'(insns[id].eew);
+    hdr.vl          = vl_t'(insns[id].vl);
+    hdr.vstart      = elem_idx_t'(insns[id].vstart);
+    hdr.masked      = insns[id].masked;
+    hdr.vta         = insns[id].vta;
+    hdr.vma         = insns[id].vma;
+    hdr.vd_read     = 1'b1;
+    hdr.nregs       = 4'(insns[id].nregs);
+    hdr.mask        = insns[id].masked ? insns[id].mask : '1;
+    hdr.base_offset = 5'(bo);
+    hdr.first_beat  = 6'(first_beat);
+    hdr.row_count   = 7'(end_beat - first_beat);
+    for (int i = 0; i < MaxGroup; i++) begin
+      hdr.vd_preg[i]     = preg_t'(insns[id].vd_preg[i]);
+      hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
+    end
+
+    @(negedge clk);
+    hdr.first_row = insns[id].is_store ? '0 : lsu_rsp.row_tail;
+    send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
+
+    vaddr   = (insns[id].base & ~longint'(31)) + longint'(32 * first_beat);
+    vbeat   = first_beat;
+    left    = end_beat - first_beat;
+    burst   = 0;
+    faulted = 1'b0;
+    if (left <= 0) begin
+      req          = '0;
+      req.rob_id   = rob_id_t'(id);
+      req.is_store = insns[id].is_store;
+      req.skip     = 1'b1;
+      req.last     = 1'b1;
+      send('{is_insn: 1'b0, insn: '0, req: req}, 0);
+      return;
+    end
+    while (left > 0) begin
+      n = 4 - int'(vaddr[6:5]);
+      if (n > left) n = left;
+
+      // Lowest active element with a byte in the burst
+      low  = -1;
+      live = 1'b0;
+      for (int e = 0; e < int'(insns[id].vl); e++) begin
+        if (elem_active(
+                id, e
+            ) && (e + 1) * eb > vbeat * 32 - bo && e * eb < (vbeat + n) * 32 - bo) begin
+          if (low < 0) low = e;
+          live = 1'b1;
+        end
+      end
+
+      req            = '0;
+      req.rob_id     = rob_id_t'(id);
+      req.is_store   = insns[id].is_store;
+      req.paddr      = PaddrW'(vaddr);
+      req.beats_m1   = 2'(n - 1);
+      req.reg_offset = RegOffsetW'(vbeat * 32 - bo);
+      req.last       = (left == n);
+      if (burst == insns[id].fault_burst && (faulted || !live)) begin
+        insns[id].fault_burst++;
+      end
+      if (faulted || !live) begin
+        req.paddr = '0;
+        req.skip  = 1'b1;
+      end else if (burst == insns[id].fault_burst) begin
+        req.paddr            = '0;
+        req.fault            = 1'b1;
+        req.cause            = insns[id].fault_cause;
+        req.fault_elem       = elem_idx_t'(low);
+        insns[id].fault_elem = low;
+        faulted              = 1'b1;
+      end
+
+      // Rows are taken when the burst is generated, before it is sent
+      if (!insns[id].is_store) begin
+        while (int'(lsu_rsp.rows_free) < n) @(negedge clk);
+        req.row = lsu_rsp.row_tail;
+      end
+      if (faulted && !req.fault && !req.last) begin
+        if (!insns[id].is_store) begin
+          alloc_valid = 1'b1;
+          alloc_count = 3'(n);
+          @(negedge clk);
+          alloc_valid = 1'b0;
+        end
+      end else begin
+        if (faulted && !req.fault) begin
+          req.skip  = 1'b1;
+          req.paddr = '0;
+        end
+        send('{is_insn: 1'b0, insn: '0, req: req}, insns[id].is_store ? 0 : n);
+        if (!req.skip && !req.fault) bursts_of[id]++;
+      end
+
+      vaddr = vaddr + longint'(32 * n);
+      vbeat += n;
+      left -= n;
+      burst++;
+    end
+    if (insns[id].fault_burst >= burst) insns[id].fault_burst = -1;
+  endtask
+
+  // Store data beats, in program order
+  int store_order[$];
+
+  initial begin
+    bit taken;
+    sb_valid = 1'b0;
+    sb       = '0;
+    forever begin
+      @(negedge clk);
+      while (store_order.size() != 0) begin
+        automatic int id = store_order.pop_front();
+        for (int k = 0; k < 2 * int'(insns[id].nregs); k++) begin
+          sb_valid  = 1'b1;
+          sb.rob_id = rob_id_t'(id);
+          sb.beat   = beat_idx_t'(k);
+          sb.last   = (k == 2 * int'(insns[id].nregs) - 1);
+          sb.poison = '0;
+          for (int b = 0; b < 32; b++) sb.data[8*b+:8] = insns[id].data[32*k+b];
+          do begin
+            #4;
+            taken = sb_ready;
+            @(negedge clk);
+          end while (!taken);
+          sb_valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Test helpers
+  // --------------------------------------------------------------------------
+
+  int next_id;
+  int next_preg;
+
+  function automatic int new_insn(bit is_store, int eew, int lmul_regs, longint unsigned base,
+                                  bit masked, int vstart_max);
+    int id;
+    int vlmax;
+    id                    = next_id;
+    next_id               = (next_id + 1) % MaxInsns;
+    insns[id]             = '{default: '0, fault_cause: CauseNone};
+    insns[id].used        = 1'b1;
+    insns[id].is_store    = is_store;
+    insns[id].eew         = eew;
+    insns[id].nregs       = lmul_regs;
+    insns[id].base        = base;
+    insns[id].masked      = masked;
+    insns[id].vta         = 1'($urandom_range(1));
+    insns[id].vma         = 1'($urandom_range(1));
+    insns[id].fault_burst = -1;
+    bursts_of[id]         = 0;
+    vlmax                 = lmul_regs * 64 / (1 << eew);
+    insns[id].vl          = $urandom_range(vlmax, 1);
+    if ($urandom_range(3) == 0) insns[id].vl = vlmax;
+    insns[id].vstart = (vstart_max > 0) ? $urandom_range(vstart_max) : 0;
+    if (insns[id].vstart >= insns[id].vl) insns[id].vstart = insns[id].vl - 1;
+    for (int e = 0; e < Vlen; e++) insns[id].mask[e] = 1'($urandom_range(1));
+    for (int i = 0; i < MaxGroup; i++) begin
+      insns[id].vd_preg[i]     = (next_preg + i) % 32 + 32;
+      insns[id].vd_old_preg[i] = (next_preg + i + 7) % 32;
+    end
+    next_preg = (next_preg + lmul_regs) % 32;
+    for (int b = 0; b < GroupBytes; b++) insns[id].data[b] = is_store ? 8'($urandom) : 8'hxx;
+    return id;
+  endfunction
+
+  task automatic wait_status(int id);
+    int unsigned start;
+    start = cycle;
+    while (!insns[id].status_seen) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("instruction %0d never completed", id));
+        return;
+      end
+    end
+  endtask
+
+  task automatic commit_store_now(int id);
+    @(negedge clk);
+    commit          = '0;
+    commit.valid    = 1'b1;
+    commit.is_store = 1'b1;
+    commit.rob_id   = rob_id_t'(id);
+    aw_allowed += bursts_of[id];
+    commit_store(id);
+    @(negedge clk);
+    commit = '0;
+  endtask
+
+  task automatic wait_idle();
+    int unsigned start;
+    start = cycle;
+    @(posedge clk);
+    while (!mem_idle || ar_q.size() != 0 || b_q.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail("memory never idle");
+        return;
+      end
+    end
+  endtask
+
+  function automatic void check_memory(longint unsigned lo, longint unsigned hi);
+    for (longint unsigned a = lo; a < hi; a++) begin
+      if (mem_byte(a) !== ref_byte(a)) begin
+        fail($sformatf("memory %0h got %02x expected %02x", a, mem_byte(a), ref_byte(a)));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic longint unsigned random_base(int region);
+    return 64'h1000_0000 + longint'(region) * 64'h1_0000 + longint'($urandom_range(4095));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+
+  task automatic test_loads(int count, bit masked);
+    int id;
+    for (int n = 0; n < count; n++) begin
+      automatic int lmul = 1 << $urandom_range(3);
+      id = new_insn(1'b0, $urandom_range(3), lmul, random_base(n % 16), masked, 20);
+      issue(id);
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+    end
+  endtask
+
+  task automatic test_stores(int count, bit masked);
+    int id;
+    for (int n = 0; n < count; n++) begin
+      automatic int lmul = 1 << $urandom_range(3);
+      id = new_insn(1'b1, $urandom_range(3), lmul, random_base(n % 16), masked, 20);
+      store_order.push_back(id);
+      issue(id);
+      wait_status(id);
+      if (insns[id].status.exc) fail($sformatf("store %0d unexpected exception", id));
+      commit_store_now(id);
+      insns[id].used = 1'b0;
+    end
+    wait_idle();
+    check_memory(64'h1000_0000, 64'h1010_2000);
+  endtask
+
+  // Loads stream behind each other with no wait for completion
+  task automatic test_load_stream(int count, int eew, int lmul, output int unsigned cycles);
+    int          ids   [$];
+    int unsigned start;
+    int unsigned beats;
+    start = cycle;
+    beats = 0;
+    fork
+      begin
+        for (int n = 0; n < count; n++) begin
+          automatic int id;
+          id = new_insn(1'b0, eew, lmul, 64'h2000_0000 + longint'(n * lmul * 64), 1'b0, 0);
+          insns[id].vl = lmul * 64 / (1 << eew);
+          ids.push_back(id);
+          issue(id);
+          while (ids.size() > 24) @(posedge clk);
+        end
+      end
+      begin
+        for (int n = 0; n < count; n++) begin
+          while (ids.size() == 0) @(posedge clk);
+          wait_status(ids[0]);
+          check_load(ids[0]);
+          insns[ids[0]].used = 1'b0;
+          void'(ids.pop_front());
+          beats += 2 * lmul;
+        end
+      end
+    join
+    cycles = cycle - start;
+  endtask
+
+  // A load to bytes of an older uncommitted store waits for its write
+  task automatic test_store_load_order();
+    int st;
+    int ld;
+    st = new_insn(1'b1, 3, 2, 64'h3000_0010, 1'b0, 0);
+    insns[st].vl = 16;
+    store_order.push_back(st);
+    issue(st);
+    ld = new_insn(1'b0, 2, 1, 64'h3000_0020, 1'b0, 0);
+    insns[ld].vl = 16;
+    fork
+      issue(ld);
+      begin
+        wait_status(st);
+        repeat (30) @(posedge clk);
+        if (insns[ld].status_seen) fail("load completed before the older store was written");
+        commit_store_now(st);
+      end
+    join
+    wait_status(ld);
+    check_load(ld);
+    insns[st].used = 1'b0;
+    insns[ld].used = 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic test_load_faults();
+    int id;
+    for (int n = 0; n < 24; n++) begin
+      id = new_insn(1'b0, $urandom_range(3), 1 << $urandom_range(3), random_base(n), 1'(n % 2), 8);
+      insns[id].ff = (n % 3 == 0);
+      if (n % 4 != 3) begin
+        insns[id].fault_burst = $urandom_range(3);
+        insns[id].fault_cause = (n % 4 == 1) ? CauseLoadAccess : CauseLoadPageFault;
+      end
+      if (n % 4 >= 2) begin
+        err_block[(insns[id].base>>5)+longint'($urandom_range(8))] = 1'b1;
+      end
+      issue(id);
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+      err_block.delete();
+    end
+  endtask
+
+  task automatic test_store_faults();
+    int id;
+    for (int n = 0; n < 12; n++) begin
+      id = new_insn(1'b1, $urandom_range(3), 1 << $urandom_range(3), random_base(n), 1'(n % 2), 8);
+      insns[id].fault_burst = $urandom_range(2);
+      insns[id].fault_cause = CauseStorePageFault;
+      store_order.push_back(id);
+      issue(id);
+      wait_status(id);
+      if (insns[id].fault_burst >= 0
+          && (!insns[id].status.exc || int'(insns[id].status.exc_elem) != insns[id].fault_elem)) begin
+        fail($sformatf("store %0d fault not reported", id));
+      end
+      commit_store_now(id);
+      insns[id].used = 1'b0;
+    end
+    wait_idle();
+    check_memory(64'h1000_0000, 64'h1010_2000);
+  endtask
+
+  // A flush removes an uncommitted store and an unfinished load
+  task automatic test_flush();
+    int st;
+    int ld;
+    st = new_insn(1'b1, 3, 8, 64'h4000_0000, 1'b0, 0);
+    store_order.push_back(st);
+    issue(st);
+    wait_status(st);
+    wdog_limit = 16'd64;
+    latency    = 200;
+    ld = new_insn(1'b0, 3, 8, 64'h5000_0000, 1'b0, 0);
+    issue(ld);
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    flush = '{valid: 1'b1, all: 1'b1, rob_id: '0};
+    @(negedge clk);
+    flush   = '0;
+    latency = 20;
+    repeat (300) @(posedge clk);
+    if (insns[ld].status_seen) fail("flushed load reported");
+    if (aw_seen != aw_allowed) fail("flushed store reached AW");
+    if (int'(lsu_rsp.rows_free) != LdRows) fail("rows not returned by the flush");
+    insns[st].used = 1'b0;
+    insns[ld].used = 1'b0;
+    wait_idle();
+    wdog_limit = 16'd8;
+    test_loads(8, 1'b1);
+  endtask
+
+  // A lost B response expires and is quarantined, so memory goes idle
+  task automatic test_lost_b();
+    int id;
+    id = new_insn(1'b1, 3, 1, 64'h6000_0000, 1'b0, 0);
+    insns[id].vl = 8;
+    store_order.push_back(id);
+    issue(id);
+    wait_status(id);
+    drop_next_b = 1'b1;
+    commit_store_now(id);
+    insns[id].used = 1'b0;
+    wait_idle();
+    if (quarantined != 1) fail($sformatf("expected one quarantined ID, got %0d", quarantined));
+  endtask
+
+  initial begin
+    automatic int unsigned cycles;
+    rst_n        = 1'b0;
+    axi_rst_n    = 1'b0;
+    lsu_valid    = 1'b0;
+    lsu_xfer     = '0;
+    alloc_valid  = 1'b0;
+    alloc_count  = '0;
+    commit       = '0;
+    flush        = '0;
+    wdog_limit   = 16'd8;
+    latency      = 20;
+    wr_ready_pct = 80;
+    axi_rsp      = '0;
+    for (int p = 0; p < NumPhysRegs; p++) begin
+      for (int b = 0; b < 64; b++) vrf_model[p][8*b+:8] = 8'($urandom);
+    end
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n     = 1'b1;
+    axi_rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    test_loads(200, 1'b0);
+    $display("RESULT loads_unmasked errors=%0d", errors);
+    test_loads(200, 1'b1);
+    $display("RESULT loads_masked errors=%0d", errors);
+    test_stores(100, 1'b0);
+    $display("RESULT stores_unmasked errors=%0d", errors);
+    test_stores(100, 1'b1);
+    $display("RESULT stores_masked errors=%0d", errors);
+    test_load_faults();
+    $display("RESULT load_faults errors=%0d", errors);
+    test_store_faults();
+    $display("RESULT store_faults errors=%0d", errors);
+    test_store_load_order();
+    $display("RESULT store_load_order errors=%0d", errors);
+    test_flush();
+    $display("RESULT flush errors=%0d", errors);
+    test_lost_b();
+    $display("RESULT lost_b errors=%0d", errors);
+
+    latency      = 40;
+    wr_ready_pct = 100;
+    test_load_stream(32, 3, 8, cycles);
+    $display("RESULT vle64_m8_stream beats=512 cycles=%0d errors=%0d", cycles, errors);
+
+    if (ras_count[RasWrTimeout] != 1)
+      fail($sformatf("%0d write time-outs logged, expected 1", ras_count[RasWrTimeout]));
+    for (int c = 0; c < NumRasClasses; c++) begin
+      if (c != int'(RasWrTimeout) && ras_count[c] != 0) begin
+        fail($sformatf("unexpected RAS events of class %0d: %0d", c, ras_count[c]));
+      end
+    end
+    $display("RESULT ras errors=%0d", errors);
+
+    if (errors == 0) begin
+      $display("PASS ncv_mem");
+    end else begin
+      $display("FAIL ncv_mem errors=%0d", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL ncv_mem watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,320 @@
+// ============================================================================
+// ncv_mem_rdeng.sv
+// AR issue, R beat capture and load buffer
+// ============================================================================
+
+module ncv_mem_rdeng
+  import ncv_pkg::*;
+  import ncv_lsu_pkg::*;
+  import ncv_mem_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic axi_rst_ni,
+
+    // Load request from the channel. Fault fields never reach this engine.
+    input  logic     req_valid_i,
+    output logic     req_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lsu_req_t req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Row allocation by the address unit
+    input logic              alloc_valid_i,
+    input logic [LdRowW-1:0] alloc_row_i,
+    input logic [       2:0] alloc_count_i,
+
+    // AXI AR and R
+    output logic                ar_valid_o,
+    input  logic                ar_ready_i,
+    output logic [  AxiIdW-1:0] ar_id_o,
+    output logic [  PaddrW-1:0] ar_addr_o,
+    output logic [         1:0] ar_len_o,
+    output logic                r_ready_o,
+    input  logic                r_valid_i,
+    input  logic [  AxiIdW-1:0] r_id_i,
+    input  logic [AxiDataW-1:0] r_data_i,
+    input  logic [         1:0] r_resp_i,
+    input  logic                r_last_i,
+
+    // Row state
+    output logic [LdRows-1:0] row_pend_o,
+    output logic [LdRows-1:0] row_fill_o,
+    output logic [LdRows-1:0] row_err_o,
+
+    // Load buffer read, both banks
+    input  logic                        rd_en_i,
+    input  logic [LdRowW-1:0]           rd_row_i,
+    output logic [       1:0][BufW-1:0] rd_data_o,
+
+    input flush_t flush_i,
+    input logic   epoch_i,
+
+    // Bus events
+    output ras_event_t event_o,
+
+    output logic [$clog2(NumReadIds+1)-1:0] quarantined_o,
+    output logic                            idle_o
+);
+
+  localparam int unsigned IdW = AxiIdW;
+
+  // --------------------------------------------------------------------------
+  // ID pool
+  // --------------------------------------------------------------------------
+
+  logic                 alloc_ready;
+  logic    [   IdW-1:0] alloc_id;
+  logic                 accept;
+  logic                 r_fire;
+  logic                 deliver_valid;
+  logic    [LdRowW-1:0] deliver_row;
+  logic                 late;
+  logic                 unexpected;
+  logic    [   IdW-1:0] drop_id;
+  logic                 expire_valid;
+  logic    [   IdW-1:0] expire_id;
+  logic    [LdRowW-1:0] expire_row;
+
+  // The expired load is found through its rows
+  /* verilator lint_off UNUSEDSIGNAL */
+  rob_id_t              expire_rob_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign r_ready_o = 1'b1;
+  assign r_fire    = r_valid_i;
+
+  ncv_mem_rd_ids #(
+      .NumIds  (NumReadIds),
+      .RowW    (LdRowW),
+      .BeatCntW(2)
+  ) u_ids (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .axi_rst_ni     (axi_rst_ni),
+      .alloc_valid_i  (accept),
+      .alloc_ready_o  (alloc_ready),
+      .alloc_id_o     (alloc_id),
+      .alloc_row_i    (req_i.row),
+      .alloc_rob_id_i (req_i.rob_id),
+      .r_valid_i      (r_fire),
+      .r_id_i         (r_id_i),
+      .r_last_i       (r_last_i),
+      .deliver_valid_o(deliver_valid),
+      .deliver_row_o  (deliver_row),
+      .late_o         (late),
+      .unexpected_o   (unexpected),
+      .drop_id_o      (drop_id),
+      .expire_valid_o (expire_valid),
+      .expire_id_o    (expire_id),
+      .expire_row_o   (expire_row),
+      .expire_rob_id_o(expire_rob_id),
+      .flush_i        (flush_i),
+      .epoch_i        (epoch_i),
+      .quarantined_o  (quarantined_o),
+      .idle_o         (idle_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // AR register
+  // --------------------------------------------------------------------------
+
+  logic                       ar_valid_q;
+  logic [       IdW-1:0]      ar_id_q;
+  logic [    PaddrW-1:0]      ar_addr_q;
+  logic [           1:0]      ar_len_q;
+  logic [NumReadIds-1:0][1:0] id_len_q;
+
+  assign req_ready_o = (!ar_valid_q || ar_ready_i) && alloc_ready;
+  assign accept      = req_valid_i && req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (accept) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      ar_id_q            <= alloc_id;
+      ar_addr_q          <= req_i.paddr;
+      ar_len_q           <= req_i.beats_m1;
+      id_len_q[alloc_id] <= req_i.beats_m1;
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_id_o    = ar_id_q;
+  assign ar_addr_o  = ar_addr_q;
+  assign ar_len_o   = ar_len_q;
+
+  // --------------------------------------------------------------------------
+  // Row state
+  // --------------------------------------------------------------------------
+
+  logic [LdRows-1:0] pend_q;
+  logic [LdRows-1:0] fill_q;
+  logic [LdRows-1:0] err_q;
+  logic [LdRows-1:0] pend_d;
+  logic [LdRows-1:0] fill_d;
+  logic [LdRows-1:0] err_d;
+  logic              r_error;
+
+  assign r_error = r_resp_i == AxiRespSlverr || r_resp_i == AxiRespDecerr;
+
+  // A read that expires marks its remaining rows filled in error, so the
+  // read-out faults its lowest active element as a load access fault.
+  always_comb begin
+    pend_d = pend_q;
+    fill_d = fill_q;
+    err_d  = err_q;
+
+    if (alloc_valid_i) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (3'(i) < alloc_count_i) begin
+          pend_d[alloc_row_i+LdRowW'(i)] = 1'b0;
+          fill_d[alloc_row_i+LdRowW'(i)] = 1'b0;
+          err_d[alloc_row_i+LdRowW'(i)]  = 1'b0;
+        end
+      end
+    end
+
+    if (accept) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (2'(i) <= req_i.beats_m1) begin
+          pend_d[req_i.row+LdRowW'(i)] = 1'b1;
+        end
+      end
+    end
+
+    if (expire_valid) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (2'(i) <= id_len_q[expire_id] && pend_q[expire_row+LdRowW'(i)]) begin
+          pend_d[expire_row+LdRowW'(i)] = 1'b0;
+          fill_d[expire_row+LdRowW'(i)] = 1'b1;
+          err_d[expire_row+LdRowW'(i)]  = 1'b1;
+        end
+      end
+    end
+
+    if (deliver_valid) begin
+      pend_d[deliver_row] = 1'b0;
+      fill_d[deliver_row] = 1'b1;
+      err_d[deliver_row]  = r_error;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+      fill_q <= '0;
+      err_q  <= '0;
+    end else begin
+      pend_q <= pend_d;
+      fill_q <= fill_d;
+      err_q  <= err_d;
+    end
+  end
+
+  assign row_pend_o = pend_q;
+  assign row_fill_o = fill_q;
+  assign row_err_o  = err_q;
+
+  // --------------------------------------------------------------------------
+  // Load buffer
+  // --------------------------------------------------------------------------
+
+  // Rows alternate between two banks, so the read-out gets the two rows of a
+  // destination beat in one cycle.
+  logic [BufW-1:0] wr_code;
+
+  for (genvar w = 0; w < WordsBeat; w++) begin : gen_enc
+    ncv_secded_enc u_enc (
+        .data_i  (r_data_i[64*w+:64]),
+        .poison_i(1'b0),
+        .code_o  (wr_code[CodeW*w+:CodeW])
+    );
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+    logic              bank_rd;
+    logic [LdRowW-2:0] bank_rd_row;
+    logic [LdRowW-2:0] next_row;
+
+    always_comb begin
+      bank_rd     = rd_en_i;
+      next_row    = rd_row_i[LdRowW-1:1] + (LdRowW - 1)'(rd_row_i[0]);
+      bank_rd_row = (rd_row_i[0] == 1'(bank)) ? rd_row_i[LdRowW-1:1] : next_row;
+    end
+
+    ncv_ram_1r1w #(
+        .Depth(LdRows / 2),
+        .Width(BufW)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (bank_rd),
+        .rd_addr_i(bank_rd_row),
+        .rd_data_o(rd_data_o[bank]),
+        .wr_en_i  (deliver_valid && deliver_row[0] == 1'(bank)),
+        .wr_addr_i(deliver_row[LdRowW-1:1]),
+        .wr_data_i(wr_code)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Bus events
+  // --------------------------------------------------------------------------
+
+  // One event per cycle. An expiry in the cycle of a late or unexpected
+  // response loses the smaller event's count.
+  always_comb begin
+    event_o       = '0;
+    event_o.count = 3'd1;
+    event_o.loc   = RasLocW'(drop_id);
+    if (expire_valid) begin
+      event_o.valid = 1'b1;
+      event_o.cls   = RasRdTimeout;
+      event_o.loc   = RasLocW'(expire_id);
+    end else if (late) begin
+      event_o.valid = 1'b1;
+      event_o.cls   = RasLateRsp;
+    end else if (unexpected) begin
+      event_o.valid = 1'b1;
+      event_o.cls   = RasUnexpRsp;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=>
+      ar_valid_o && $stable(
+      ar_id_o
+  ) && $stable(
+      ar_addr_o
+  ) && $stable(
+      ar_len_o
+  ))
+  else $error("AR changed while stalled");
+
+  a_deliver_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deliver_valid |-> pend_q[deliver_row])
+  else $error("R beat for row %0d that has no read outstanding", deliver_row);
+
+  a_request_rows_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && !(alloc_valid_i && alloc_row_i == req_i.row) |->
+      (pend_q[req_i.row] == 1'b0 && fill_q[req_i.row] == 1'b0))
+  else $error("load request names a row already in use");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,617 @@
+// ============================================================================
+// ncv_mem_stq.sv
+// Store table, data buffer, address queue and drain
+// ============================================================================
+
+module ncv_mem_stq
+  import ncv_pkg::*;
+  import ncv_lsu_pkg::*;
+  import ncv_mem_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Channel. The header's load fields and a request's row are not used
+    // for stores, and commit needs only its store fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      hdr_valid_i,
+    output logic      hdr_ready_o,
+    input  lsu_insn_t hdr_i,
+    input  logic      req_valid_i,
+    output logic      req_ready_o,
+    input  lsu_req_t  req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Store data
+    input  logic        beat_valid_i,
+    output logic        beat_ready_o,
+    input  store_beat_t beat_i,
+
+    output logic    status_valid_o,
+    output status_t status_o,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input commit_t commit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input flush_t  flush_i,
+
+    // Load hold
+    input  logic [BlockW-1:0] load_block_i,
+    input  logic [       1:0] load_beats_m1_i,
+    output logic              load_hold_o,
+
+    // Drain towards the write engine
+    output logic    job_valid_o,
+    input  logic    job_ready_i,
+    output st_job_t job_o,
+
+    // Store records for the write engine
+    output st_info_t [StSlots-1:0]              info_o,
+    output logic     [StSlots-1:0][   Vlen-1:0] mask_o,
+    output vl_t      [StSlots-1:0]              lim_o,
+    output logic     [StSlots-1:0][StBeatW-1:0] data_base_o,
+    input  logic     [StSlots-1:0]              w_busy_i,
+    input  logic     [StSlots-1:0]              b_busy_i,
+
+    // Data buffer read, positions p and p + 1
+    input  logic                         data_rd_en_i,
+    input  logic [StBeatW-1:0]           data_rd_pos_i,
+    output logic [        1:0][BufW-1:0] data_rd_o,
+
+    output logic idle_o
+);
+
+  typedef logic [StSlotW-1:0] slot_t;
+  typedef logic [StSlotW:0] slot_cnt_t;
+  typedef logic [AqW:0] aq_cnt_t;
+  typedef logic [StBeatW:0] data_cnt_t;
+
+  typedef struct packed {
+    logic       valid;
+    exc_cause_e cause;
+    vl_t        elem;
+  } fault_t;
+
+  typedef struct packed {
+    logic [BlockW-1:0] block;
+    logic [1:0]        beats_m1;
+    logic [4:0]        vbeat;
+  } aq_entry_t;
+
+  // ==========================================================================
+  // Slot ring
+  // ==========================================================================
+
+  // Counts relative to the head, each a prefix in program order:
+  // headers, data started, status sent, committed, drain read, data freed.
+  slot_t                                head_q;
+  slot_cnt_t                            hdr_n_q;
+  slot_cnt_t                            data_n_q;
+  slot_cnt_t                            stat_n_q;
+  slot_cnt_t                            commit_n_q;
+  slot_cnt_t                            drain_n_q;
+  slot_cnt_t                            free_n_q;
+
+  st_info_t  [StSlots-1:0]              info_q;
+  logic      [StSlots-1:0][   Vlen-1:0] mask_q;
+  logic      [StSlots-1:0]              last_seen_q;
+  fault_t    [StSlots-1:0]              fault_q;
+  aq_cnt_t   [StSlots-1:0]              aq_count_q;
+  logic      [StSlots-1:0]              range_q;
+  logic      [StSlots-1:0][ BlockW-1:0] lo_q;
+  logic      [StSlots-1:0][ BlockW-1:0] hi_q;
+  logic      [StSlots-1:0][StBeatW-1:0] data_base_q;
+  logic      [StSlots-1:0][        4:0] data_cnt_q;
+  logic      [StSlots-1:0]              data_done_q;
+  rob_id_t   [StSlots-1:0]              data_rob_q;
+
+  // Relative counts reach StSlots, whose top bit drops in the slot index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_t slot_at(slot_cnt_t rel);
+    return head_q + slot_t'(rel);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Flush
+  // --------------------------------------------------------------------------
+
+  slot_cnt_t flush_rel;
+  logic      st_flush;
+
+  always_comb begin
+    flush_rel = slot_cnt_t'(StSlots + 1);
+    for (int i = StSlots - 1; i >= 0; i--) begin
+      if (slot_cnt_t'(i) >= commit_n_q && ((slot_cnt_t'(i) < hdr_n_q && flush_hits(
+              flush_i, info_q[slot_at(slot_cnt_t'(i))].rob_id
+          )) || (slot_cnt_t'(i) < data_n_q && flush_hits(
+              flush_i, data_rob_q[slot_at(slot_cnt_t'(i))]
+          )))) begin
+        flush_rel = slot_cnt_t'(i);
+      end
+    end
+    st_flush = flush_rel <= slot_cnt_t'(StSlots);
+  end
+
+  // ==========================================================================
+  // Channel
+  // ==========================================================================
+
+  aq_cnt_t              aq_used_q;
+  logic    [   AqW-1:0] aq_head_q;
+  logic    [   AqW-1:0] aq_tail;
+  logic                 hdr_take;
+  logic                 req_take;
+  logic                 req_entry;
+  slot_t                cur_slot;
+  logic    [BlockW-1:0] req_block;
+  logic    [BlockW-1:0] req_end;
+  logic    [       4:0] req_vbeat;
+
+  // One address queue entry is kept spare, so a full queue and an empty one
+  // never share a pointer difference.
+  assign aq_tail     = aq_head_q + AqW'(aq_used_q);
+  assign hdr_ready_o = hdr_n_q != slot_cnt_t'(StSlots);
+  assign req_entry   = !req_i.skip && !req_i.fault;
+  assign req_ready_o = !req_entry || aq_used_q < aq_cnt_t'(AqDepth - 1);
+  assign hdr_take    = hdr_valid_i && hdr_ready_o;
+  assign req_take    = req_valid_i && req_ready_o;
+  assign cur_slot    = slot_at(hdr_n_q - slot_cnt_t'(1));
+  assign req_block   = req_i.paddr[PaddrW-1:5];
+  assign req_end     = req_block + BlockW'(req_i.beats_m1) + BlockW'(1);
+  assign req_vbeat   = 5'((req_i.reg_offset + RegOffsetW'(info_q[cur_slot].base_offset)) >>> 5);
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_take) begin
+      info_q[slot_at(
+          hdr_n_q
+      )] <=
+      '{
+          rob_id: hdr_i.rob_id,
+          eew: hdr_i.eew,
+          vl: hdr_i.vl,
+          vstart: hdr_i.vstart,
+          masked: hdr_i.masked,
+          nregs: hdr_i.nregs,
+          base_offset: hdr_i.base_offset
+      };
+      mask_q[slot_at(hdr_n_q)] <= hdr_i.mask;
+    end
+    if (req_take && req_entry) begin
+      if (!range_q[cur_slot] || req_block < lo_q[cur_slot]) begin
+        lo_q[cur_slot] <= req_block;
+      end
+      if (!range_q[cur_slot] || req_end > hi_q[cur_slot]) begin
+        hi_q[cur_slot] <= req_end;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seen_q <= '0;
+      fault_q     <= '0;
+      aq_count_q  <= '0;
+      range_q     <= '0;
+    end else begin
+      if (hdr_take) begin
+        last_seen_q[slot_at(hdr_n_q)] <= 1'b0;
+        fault_q[slot_at(hdr_n_q)]     <= '0;
+        aq_count_q[slot_at(hdr_n_q)]  <= '0;
+        range_q[slot_at(hdr_n_q)]     <= 1'b0;
+      end
+      if (req_take) begin
+        if (req_i.last) begin
+          last_seen_q[cur_slot] <= 1'b1;
+        end
+        if (req_i.fault && (!fault_q[cur_slot].valid
+                            || vl_t'(req_i.fault_elem) < fault_q[cur_slot].elem)) begin
+          fault_q[cur_slot] <= '{valid: 1'b1, cause: req_i.cause, elem: vl_t'(req_i.fault_elem)};
+        end
+        if (req_entry) begin
+          aq_count_q[cur_slot] <= aq_count_q[cur_slot] + aq_cnt_t'(1);
+          range_q[cur_slot]    <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Address queue
+  // ==========================================================================
+
+  aq_entry_t aq_wr;
+  aq_entry_t aq_rd;
+  logic      aq_rd_en;
+
+  assign aq_wr = '{block: req_block, beats_m1: req_i.beats_m1, vbeat: req_vbeat};
+
+  // The entry fills 58 of the 64 macro bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [63:0] aq_rd_raw;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ncv_ram_1r1w #(
+      .Depth(AqDepth),
+      .Width(64)
+  ) u_aq (
+      .clk_i    (clk_i),
+      .rd_en_i  (aq_rd_en),
+      .rd_addr_i(aq_head_q),
+      .rd_data_o(aq_rd_raw),
+      .wr_en_i  (req_take && req_entry),
+      .wr_addr_i(aq_tail),
+      .wr_data_i(64'(aq_wr))
+  );
+
+  assign aq_rd = aq_entry_t'(aq_rd_raw[$bits(aq_entry_t)-1:0]);
+
+  // ==========================================================================
+  // Store data
+  // ==========================================================================
+
+  logic      [StBeatW-1:0] data_head_q;
+  data_cnt_t               data_used_q;
+  logic      [StBeatW-1:0] data_tail;
+  logic                    beat_drop;
+  logic                    beat_take;
+  logic                    beat_store;
+  slot_t                   data_slot;
+
+  assign data_tail = data_head_q + StBeatW'(data_used_q);
+  assign beat_drop = flush_hits(flush_i, beat_i.rob_id);
+  assign data_slot = (beat_i.beat == '0) ? slot_at(data_n_q) : slot_at(data_n_q - slot_cnt_t'(1));
+  assign beat_ready_o = beat_drop || (data_used_q != data_cnt_t'(StBeats)
+                                      && (beat_i.beat != '0 || data_n_q != slot_cnt_t'(StSlots)));
+  assign beat_take = beat_valid_i && beat_ready_o;
+  assign beat_store = beat_take && !beat_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_done_q <= '0;
+      data_cnt_q  <= '0;
+    end else if (beat_store) begin
+      if (beat_i.beat == '0) begin
+        data_cnt_q[data_slot] <= 5'd1;
+      end else begin
+        data_cnt_q[data_slot] <= data_cnt_q[data_slot] + 5'd1;
+      end
+      data_done_q[data_slot] <= beat_i.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_store && beat_i.beat == '0) begin
+      data_base_q[data_slot] <= data_tail;
+      data_rob_q[data_slot]  <= beat_i.rob_id;
+    end
+  end
+
+  logic [BufW-1:0] beat_code;
+
+  for (genvar w = 0; w < NumLanes; w++) begin : gen_enc
+    ncv_secded_enc u_enc (
+        .data_i  (beat_i.data[64*w+:64]),
+        .poison_i(beat_i.poison[w]),
+        .code_o  (beat_code[CodeW*w+:CodeW])
+    );
+  end
+
+  // Beats alternate between two banks, so a W beat gets both of its data
+  // beats in one cycle whatever the order of the requests.
+  logic [1:0][BufW-1:0] bank_data;
+  logic                 rd_low_bank_q;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+    logic [StBeatW-2:0] bank_rd_addr;
+
+    logic [StBeatW-2:0] next_pos;
+
+    assign next_pos     = data_rd_pos_i[StBeatW-1:1] + (StBeatW - 1)'(data_rd_pos_i[0]);
+    assign bank_rd_addr = (data_rd_pos_i[0] == 1'(bank)) ? data_rd_pos_i[StBeatW-1:1] : next_pos;
+
+    ncv_ram_1r1w #(
+        .Depth(StBeats / 2),
+        .Width(BufW)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (data_rd_en_i),
+        .rd_addr_i(bank_rd_addr),
+        .rd_data_o(bank_data[bank]),
+        .wr_en_i  (beat_store && data_tail[0] == 1'(bank)),
+        .wr_addr_i(data_tail[StBeatW-1:1]),
+        .wr_data_i(beat_code)
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_rd_en_i) begin
+      rd_low_bank_q <= data_rd_pos_i[0];
+    end
+  end
+
+  assign data_rd_o[0] = bank_data[rd_low_bank_q];
+  assign data_rd_o[1] = bank_data[!rd_low_bank_q];
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  logic    stat_go;
+  slot_t   stat_slot;
+  logic    status_valid_q;
+  status_t status_q;
+
+  assign stat_slot = slot_at(stat_n_q);
+  assign stat_go   = stat_n_q < hdr_n_q && stat_n_q < data_n_q && last_seen_q[stat_slot]
+                     && data_done_q[stat_slot] && !flush_hits(
+      flush_i, info_q[stat_slot].rob_id
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_valid_q <= 1'b0;
+    end else begin
+      status_valid_q <= stat_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stat_go) begin
+      status_q          <= '0;
+      status_q.rob_id   <= info_q[stat_slot].rob_id;
+      status_q.exc      <= fault_q[stat_slot].valid;
+      status_q.cause    <= fault_q[stat_slot].valid ? fault_q[stat_slot].cause : CauseNone;
+      status_q.exc_elem <= elem_idx_t'(fault_q[stat_slot].elem);
+    end
+  end
+
+  assign status_valid_o = status_valid_q && !flush_hits(flush_i, status_q.rob_id);
+  assign status_o       = status_q;
+
+  // ==========================================================================
+  // Drain
+  // ==========================================================================
+
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+    logic  last;
+  } aq_read_t;
+
+  slot_t          drain_slot;
+  aq_cnt_t        drain_idx_q;
+  logic           drain_empty;
+  logic           drain_last;
+  aq_read_t       aq_read_q;
+  logic           job_push;
+  logic           job_push_ready;
+  logic           job_pop_valid;
+  st_job_t        job_head;
+  logic     [1:0] job_count;
+
+  assign drain_slot = slot_at(drain_n_q);
+  assign drain_empty = drain_n_q < commit_n_q && aq_count_q[drain_slot] == '0;
+  assign drain_last = drain_idx_q + aq_cnt_t'(1) == aq_count_q[drain_slot];
+  assign aq_rd_en    = drain_n_q < commit_n_q && !drain_empty
+                       && (2'(job_count) + 2'(aq_read_q.valid) < 2'd2);
+  assign job_push = aq_read_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_idx_q <= '0;
+      aq_read_q   <= '0;
+    end else begin
+      aq_read_q <= '{valid: aq_rd_en, slot: drain_slot, last: drain_last};
+      if (aq_rd_en) begin
+        drain_idx_q <= drain_last ? '0 : drain_idx_q + aq_cnt_t'(1);
+      end
+    end
+  end
+
+  ncv_fifo #(
+      .Depth(2),
+      .T    (st_job_t)
+  ) u_jobs (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(job_push),
+      .push_ready_o(job_push_ready),
+      .push_data_i(
+      '{
+          slot: aq_read_q.slot,
+          block: aq_rd.block,
+          beats_m1: aq_rd.beats_m1,
+          vbeat: aq_rd.vbeat,
+          last: aq_read_q.last
+      }
+      ),
+      .pop_valid_o(job_pop_valid),
+      .pop_ready_i(job_ready_i),
+      .pop_data_o(job_head),
+      .count_o(job_count)
+  );
+
+  assign job_valid_o = job_pop_valid;
+  assign job_o       = job_head;
+
+  // A slot's jobs have all left once the drain is past it and no job of it
+  // waits in the read or the queue
+  logic [StSlots-1:0] jobs_left;
+
+  always_comb begin
+    for (int s = 0; s < StSlots; s++) begin
+      jobs_left[s] = !(aq_read_q.valid && aq_read_q.slot == slot_t'(s))
+                     && !(job_pop_valid && job_head.slot == slot_t'(s))
+                     && !(job_count == 2'd2);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Data and slot release
+  // --------------------------------------------------------------------------
+
+  slot_t free_slot;
+  logic  data_free;
+  logic  head_free;
+
+  assign free_slot = slot_at(free_n_q);
+  assign data_free = free_n_q < drain_n_q && jobs_left[free_slot] && !w_busy_i[free_slot];
+  assign head_free = free_n_q != '0 && !b_busy_i[head_q] && !w_busy_i[head_q];
+
+  // ==========================================================================
+  // Pointers
+  // ==========================================================================
+
+  logic      drain_step;
+  data_cnt_t data_freed;
+  slot_cnt_t head_step;
+  aq_cnt_t   aq_keep;
+  data_cnt_t data_keep;
+
+  assign drain_step = drain_empty || (aq_rd_en && drain_last);
+  assign head_step  = slot_cnt_t'(head_free);
+  assign data_freed = data_free ? data_cnt_t'(data_cnt_q[free_slot]) : '0;
+
+  // A flush keeps the entries and beats of the surviving stores
+  always_comb begin
+    aq_keep   = '0;
+    data_keep = '0;
+    for (int i = 0; i < StSlots; i++) begin
+      if (slot_cnt_t'(i) >= drain_n_q && slot_cnt_t'(i) < flush_rel && slot_cnt_t'(i) < hdr_n_q) begin
+        aq_keep = aq_keep + aq_count_q[slot_at(slot_cnt_t'(i))];
+      end
+      if (slot_cnt_t'(i) >= free_n_q && slot_cnt_t'(i) < flush_rel && slot_cnt_t'(i) < data_n_q) begin
+        data_keep = data_keep + data_cnt_t'(data_cnt_q[slot_at(slot_cnt_t'(i))]);
+      end
+    end
+    aq_keep = aq_keep - drain_idx_q;
+  end
+
+  function automatic slot_cnt_t clip(slot_cnt_t value);
+    return (st_flush && value > flush_rel) ? flush_rel : value;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      hdr_n_q     <= '0;
+      data_n_q    <= '0;
+      stat_n_q    <= '0;
+      commit_n_q  <= '0;
+      drain_n_q   <= '0;
+      free_n_q    <= '0;
+      aq_head_q   <= '0;
+      aq_used_q   <= '0;
+      data_head_q <= '0;
+      data_used_q <= '0;
+    end else begin
+      head_q     <= head_q + slot_t'(head_step);
+      hdr_n_q    <= clip(hdr_n_q + slot_cnt_t'(hdr_take)) - head_step;
+      data_n_q   <= clip(data_n_q + slot_cnt_t'(beat_store && beat_i.beat == '0)) - head_step;
+      stat_n_q   <= clip(stat_n_q + slot_cnt_t'(stat_go)) - head_step;
+      commit_n_q <= commit_n_q + slot_cnt_t'(commit_i.valid && commit_i.is_store) - head_step;
+      drain_n_q  <= drain_n_q + slot_cnt_t'(drain_step) - head_step;
+      free_n_q   <= free_n_q + slot_cnt_t'(data_free) - head_step;
+
+      aq_head_q  <= aq_head_q + AqW'(aq_rd_en);
+      if (st_flush) begin
+        aq_used_q <= aq_keep + aq_cnt_t'(req_take && req_entry) - aq_cnt_t'(aq_rd_en);
+      end else begin
+        aq_used_q <= aq_used_q + aq_cnt_t'(req_take && req_entry) - aq_cnt_t'(aq_rd_en);
+      end
+
+      data_head_q <= data_head_q + StBeatW'(data_freed);
+      if (st_flush) begin
+        data_used_q <= data_keep + data_cnt_t'(beat_store) - data_freed;
+      end else begin
+        data_used_q <= data_used_q + data_cnt_t'(beat_store) - data_freed;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    for (int s = 0; s < StSlots; s++) begin
+      info_o[s] = info_q[s];
+      mask_o[s] = mask_q[s];
+      data_base_o[s] = data_base_q[s];
+      lim_o[s]       = (fault_q[s].valid && fault_q[s].elem < info_q[s].vl) ? fault_q[s].elem
+                                                                            : info_q[s].vl;
+    end
+  end
+
+  // Loads wait on every store still in the table whose written range meets
+  // theirs. The range is the bounding range of the store's bursts.
+  logic [BlockW-1:0] load_end;
+
+  assign load_end = load_block_i + BlockW'(load_beats_m1_i) + BlockW'(1);
+
+  always_comb begin
+    load_hold_o = 1'b0;
+    for (int i = 0; i < StSlots; i++) begin
+      if (slot_cnt_t'(i) < hdr_n_q && range_q[slot_at(
+              slot_cnt_t'(i)
+          )] && load_block_i < hi_q[slot_at(
+              slot_cnt_t'(i)
+          )] && lo_q[slot_at(
+              slot_cnt_t'(i)
+          )] < load_end) begin
+        load_hold_o = 1'b1;
+      end
+    end
+  end
+
+  assign idle_o = commit_n_q == '0;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  a_commit_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_i.valid && commit_i.is_store |->
+      commit_n_q < stat_n_q && info_q[slot_at(
+      commit_n_q
+  )].rob_id == commit_i.rob_id)
+  else $error("store committed before its status or out of order");
+
+  a_req_has_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i |-> hdr_n_q != '0 && info_q[cur_slot].rob_id == req_i.rob_id)
+  else $error("store request without its header");
+
+  a_beat_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_store && beat_i.beat != '0 |->
+      data_n_q != '0 && data_rob_q[data_slot] == beat_i.rob_id
+      && 5'(beat_i.beat) == data_cnt_q[data_slot] && !data_done_q[data_slot])
+  else $error("store data beat out of order");
+
+  a_flush_uncommitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_flush |-> flush_rel >= commit_n_q)
+  else $error("flush reached a committed store");
+
+  a_prefix_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_n_q <= drain_n_q && drain_n_q <= commit_n_q && commit_n_q <= stat_n_q
+      && stat_n_q <= hdr_n_q && stat_n_q <= data_n_q)
+  else $error("store slot counters out of order");
+
+  a_data_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_used_q <= data_cnt_t'(StBeats))
+  else $error("store data buffer overflow");
+
+  a_job_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_push_ready)
+  else $error("drain job queue overflow");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,608 @@
+// ============================================================================
+// ncv_mem_wreng.sv
+// AW issue, W beat forming and B tracking
+// ============================================================================
+
+module ncv_mem_wreng
+  import ncv_pkg::*;
+  import ncv_mem_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic axi_rst_ni,
+
+    // Drain jobs. The store's last job needs no mark here.
+    input  logic    job_valid_i,
+    output logic    job_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  st_job_t job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Store records
+    input  st_info_t [StSlots-1:0]              info_i,
+    input  logic     [StSlots-1:0][   Vlen-1:0] mask_i,
+    input  vl_t      [StSlots-1:0]              lim_i,
+    input  logic     [StSlots-1:0][StBeatW-1:0] data_base_i,
+    output logic     [StSlots-1:0]              w_busy_o,
+    output logic     [StSlots-1:0]              b_busy_o,
+
+    // Data buffer read
+    output logic                         data_rd_en_o,
+    output logic [StBeatW-1:0]           data_rd_pos_o,
+    input  logic [        1:0][BufW-1:0] data_rd_i,
+
+    // AXI AW, W and B
+    output logic                aw_valid_o,
+    input  logic                aw_ready_i,
+    output logic [  AxiIdW-1:0] aw_id_o,
+    output logic [  PaddrW-1:0] aw_addr_o,
+    output logic [         1:0] aw_len_o,
+    output logic                w_valid_o,
+    input  logic                w_ready_i,
+    output logic [AxiDataW-1:0] w_data_o,
+    output logic [AxiStrbW-1:0] w_strb_o,
+    output logic                w_last_o,
+    output logic                b_ready_o,
+    input  logic                b_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  AxiIdW-1:0] b_id_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [         1:0] b_resp_i,
+
+    input logic epoch_i,
+
+    output ras_event_t buf_event_o,
+    output ras_event_t bus_event_o,
+
+    output logic [$clog2(NumWriteIds+1)-1:0] quarantined_o,
+    output logic                             idle_o
+);
+
+  localparam int unsigned IdW = $clog2(NumWriteIds);
+  localparam int unsigned RegionW = PaddrW - 7;
+  localparam int unsigned WqDepth = 4;
+  localparam int unsigned CntW = 5;
+
+  typedef logic [StSlotW-1:0] slot_t;
+
+  typedef struct packed {
+    slot_t          slot;
+    logic [1:0]     beats_m1;
+    logic [4:0]     vbeat;
+    logic [IdW-1:0] id;
+  } w_job_t;
+
+  // ==========================================================================
+  // AW
+  // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  st_info_t                 job_info;
+  st_info_t                 w_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [      12:0] reg_offset;
+  logic signed [      12:0] win_lo;
+  logic signed [      12:0] win_hi;
+  logic        [     127:0] region_mask;
+  logic                     id_ok;
+  logic        [   IdW-1:0] id;
+  logic                     aw_valid_q;
+  logic                     wq_ready;
+  logic                     issue;
+  logic                     w_done;
+  logic        [   IdW-1:0] w_done_id;
+  logic                     b_err;
+  logic                     late;
+  logic                     unexpected;
+  logic                     timeout;
+  logic        [   IdW-1:0] event_id;
+  logic        [PaddrW-1:0] event_addr;
+
+  assign job_info = info_i[job_i.slot];
+  assign reg_offset = 13'(signed'({1'b0, job_i.vbeat, 5'd0})) - 13'(job_info.base_offset);
+  assign win_lo = 13'(job_info.vstart) << job_info.eew;
+  assign win_hi = 13'(lim_i[job_i.slot]) << job_info.eew;
+  assign region_mask = region_bytes(
+      job_i.block[1:0], 3'(job_i.beats_m1) + 3'd1, reg_offset, win_lo, win_hi
+  );
+
+  assign issue = job_valid_i && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
+  assign job_ready_o = issue;
+  assign b_ready_o = 1'b1;
+
+  ncv_mem_wr_ids #(
+      .NumIds   (NumWriteIds),
+      .NumWrites(NumWriteIds)
+  ) u_ids (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .axi_rst_ni   (axi_rst_ni),
+      .req_valid_i  (job_valid_i),
+      .req_region_i (RegionW'(job_i.block >> 2)),
+      .req_mask_i   (region_mask),
+      .req_addr_i   ({job_i.block, 5'd0}),
+      .req_ok_o     (id_ok),
+      .req_id_o     (id),
+      .issue_i      (issue),
+      .w_done_i     (w_done),
+      .w_done_id_i  (w_done_id),
+      .b_valid_i    (b_valid_i),
+      .b_id_i       (IdW'(b_id_i)),
+      .b_resp_i     (b_resp_i),
+      .epoch_i      (epoch_i),
+      .b_err_o      (b_err),
+      .late_o       (late),
+      .unexpected_o (unexpected),
+      .timeout_o    (timeout),
+      .event_id_o   (event_id),
+      .event_addr_o (event_addr),
+      .quarantined_o(quarantined_o),
+      .idle_o       (idle_o)
+  );
+
+  logic [   IdW-1:0] aw_id_q;
+  logic [PaddrW-1:0] aw_addr_q;
+  logic [       1:0] aw_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (issue) begin
+      aw_valid_q <= 1'b1;
+    end else if (aw_ready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      aw_id_q   <= id;
+      aw_addr_q <= {job_i.block, 5'd0};
+      aw_len_q  <= job_i.beats_m1;
+    end
+  end
+
+  assign aw_valid_o = aw_valid_q;
+  assign aw_id_o    = AxiIdW'(aw_id_q);
+  assign aw_addr_o  = aw_addr_q;
+  assign aw_len_o   = aw_len_q;
+
+  // ==========================================================================
+  // B tracking per store
+  // ==========================================================================
+
+  // Mirrors the pool's crediting: a B response completes the oldest write on
+  // its ID, and an expiry releases every write on the ID.
+  typedef struct packed {
+    logic           valid;
+    logic [IdW-1:0] id;
+    slot_t          slot;
+    logic [IdW-1:0] order;
+  } track_t;
+
+  track_t [NumWriteIds-1:0]           track_q;
+  track_t [NumWriteIds-1:0]           track_d;
+  logic   [NumWriteIds-1:0]           track_free;
+  logic   [        IdW-1:0]           track_pick;
+  logic   [          IdW:0]           same_id;
+  logic   [    StSlots-1:0][CntW-1:0] b_cnt_q;
+  logic   [    StSlots-1:0][CntW-1:0] b_dec;
+
+  always_comb begin
+    track_d = track_q;
+    b_dec   = '0;
+    for (int t = 0; t < NumWriteIds; t++) begin
+      if (track_q[t].valid && timeout && track_q[t].id == event_id) begin
+        track_d[t].valid = 1'b0;
+        b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
+      end else if (track_q[t].valid && b_valid_i && track_q[t].id == IdW'(b_id_i)) begin
+        if (track_q[t].order == '0) begin
+          track_d[t].valid = 1'b0;
+          b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
+        end else begin
+          track_d[t].order = track_q[t].order - IdW'(1);
+        end
+      end
+    end
+
+    track_free = '0;
+    same_id    = '0;
+    for (int t = 0; t < NumWriteIds; t++) begin
+      track_free[t] = !track_d[t].valid;
+      if (track_d[t].valid && track_d[t].id == id) begin
+        same_id = same_id + (IdW + 1)'(1);
+      end
+    end
+    track_pick = '0;
+    for (int t = NumWriteIds - 1; t >= 0; t--) begin
+      if (track_free[t]) begin
+        track_pick = IdW'(t);
+      end
+    end
+    if (issue) begin
+      track_d[track_pick] = '{valid: 1'b1, id: id, slot: job_i.slot, order: IdW'(same_id)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= '0;
+      b_cnt_q <= '0;
+    end else begin
+      track_q <= track_d;
+      for (int s = 0; s < StSlots; s++) begin
+        b_cnt_q[s] <= b_cnt_q[s] - b_dec[s] + CntW'(issue && job_i.slot == slot_t'(s));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // W jobs
+  // ==========================================================================
+
+  // The queue count is not needed, its ready is
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(WqDepth+1)-1:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic wq_push;
+  logic wq_valid;
+  logic wq_pop;
+  w_job_t wq_head;
+
+  assign wq_push = issue;
+
+  ncv_fifo #(
+      .Depth(WqDepth),
+      .T    (w_job_t)
+  ) u_wq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(wq_push),
+      .push_ready_o(wq_ready),
+      .push_data_i ('{slot: job_i.slot, beats_m1: job_i.beats_m1, vbeat: job_i.vbeat, id: id}),
+      .pop_valid_o (wq_valid),
+      .pop_ready_i (wq_pop),
+      .pop_data_o  (wq_head),
+      .count_o     (wq_count)
+  );
+
+  // ==========================================================================
+  // W beat select
+  // ==========================================================================
+
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+
+  logic       [        1:0] wj_q;
+  logic       [        5:0] d1;
+  logic       [        5:0] d0;
+  logic       [        5:0] group_beats;
+  logic                     need0;
+  logic                     need1;
+  byte_mask_t               act0;
+  byte_mask_t               act1;
+  byte_mask_t               strb;
+  logic                     f_valid_q;
+  logic       [ OutDepth:0] out_count;
+  logic                     out_pop;
+  logic                     sel_go;
+  logic                     job_end;
+  logic       [StBeatW-1:0] last_pos_q;
+  logic                     last_pos_valid_q;
+
+  assign w_info      = info_i[wq_head.slot];
+  assign d1          = 6'(wq_head.vbeat) + 6'(wj_q);
+  assign d0          = d1 - 6'd1;
+  assign group_beats = {1'b0, w_info.nregs, 1'b0};
+  assign need1       = d1 < group_beats;
+  assign need0       = w_info.base_offset != '0 && d1 != '0 && d0 < group_beats;
+  assign job_end     = wj_q == wq_head.beats_m1;
+
+  always_comb begin
+    act0 = need0 ? beat_active(
+      BeatIdxW'(d0),
+      w_info.eew,
+      vl_t'(w_info.vstart),
+      lim_i[wq_head.slot],
+      w_info.masked,
+      mask_i[wq_head.slot]
+    ) : '0;
+    act1 = need1 ? beat_active(
+      BeatIdxW'(d1),
+      w_info.eew,
+      vl_t'(w_info.vstart),
+      lim_i[wq_head.slot],
+      w_info.masked,
+      mask_i[wq_head.slot]
+    ) : '0;
+    strb = BeatBytes'({act1, act0} >> (6'(BeatBytes) - 6'(w_info.base_offset)));
+  end
+
+  assign sel_go = wq_valid
+                  && (out_count - (OutDepth + 1)'(out_pop) + (OutDepth + 1)'(f_valid_q))
+                     < (OutDepth + 1)'(OutDepth);
+  assign wq_pop = sel_go && job_end;
+
+  assign data_rd_en_o = sel_go && (need0 || need1);
+  assign data_rd_pos_o = data_base_i[wq_head.slot] + StBeatW'(d0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wj_q <= '0;
+    end else if (sel_go) begin
+      wj_q <= job_end ? '0 : wj_q + 2'd1;
+    end
+  end
+
+  // A data beat read by two W beats in a row is counted once for RAS
+  logic count0;
+
+  assign count0 = need0 && !(last_pos_valid_q && last_pos_q == data_rd_pos_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_pos_valid_q <= 1'b0;
+      last_pos_q       <= '0;
+    end else if (sel_go) begin
+      last_pos_valid_q <= need1;
+      last_pos_q       <= data_rd_pos_o + StBeatW'(1);
+    end
+  end
+
+  // ==========================================================================
+  // W beat forming
+  // ==========================================================================
+
+  typedef struct packed {
+    slot_t              slot;
+    logic [IdW-1:0]     id;
+    logic               last;
+    logic [4:0]         base_offset;
+    logic               need0;
+    logic               need1;
+    logic               count0;
+    byte_mask_t         strb;
+    logic [StBeatW-1:0] pos;
+  } f_t;
+
+  f_t f_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_valid_q <= 1'b0;
+    end else begin
+      f_valid_q <= sel_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sel_go) begin
+      f_q <= '{
+          slot: wq_head.slot,
+          id: wq_head.id,
+          last: job_end,
+          base_offset: w_info.base_offset,
+          need0: need0,
+          need1: need1,
+          count0: count0,
+          strb: strb,
+          pos: data_rd_pos_o
+      };
+    end
+  end
+
+  logic [1:0][BeatBits-1:0] word_data;
+  logic [1:0][NumLanes-1:0] word_ce;
+  logic [1:0][NumLanes-1:0] word_ue;
+
+  for (genvar r = 0; r < 2; r++) begin : gen_beat
+    for (genvar w = 0; w < NumLanes; w++) begin : gen_word
+      logic corrected;
+      logic uncorrectable;
+      logic poison;
+
+      ncv_secded_dec u_dec (
+          .code_i         (data_rd_i[r][CodeW*w+:CodeW]),
+          .data_o         (word_data[r][64*w+:64]),
+          .corrected_o    (corrected),
+          .uncorrectable_o(uncorrectable),
+          .poison_o       (poison)
+      );
+
+      assign word_ce[r][w] = corrected;
+      assign word_ue[r][w] = uncorrectable || poison;
+    end
+  end
+
+  logic       [2*BeatBytes-1:0] pair_ue;
+  beat_t                        w_data;
+  byte_mask_t                   w_ue;
+  logic                         beat_bad;
+  logic       [            5:0] shift;
+
+  // A W beat that takes a byte from a bad word goes out with no strobes
+  always_comb begin
+    shift = 6'(BeatBytes) - 6'(f_q.base_offset);
+    for (int unsigned x = 0; x < 2 * BeatBytes; x++) begin
+      pair_ue[x] = (x < BeatBytes) ? (f_q.need0 && word_ue[0][x/8])
+                                   : (f_q.need1 && word_ue[1][(x-BeatBytes)/8]);
+    end
+    w_data   = BeatBits'({word_data[1], word_data[0]} >> {shift, 3'd0});
+    w_ue     = BeatBytes'(pair_ue >> shift);
+    beat_bad = |(w_ue & f_q.strb);
+  end
+
+  // ==========================================================================
+  // W queue
+  // ==========================================================================
+
+  typedef struct packed {
+    beat_t          data;
+    byte_mask_t     strb;
+    logic           last;
+    logic [IdW-1:0] id;
+    slot_t          slot;
+  } w_out_t;
+
+  w_out_t [OutDepth-1:0] out_q;
+  logic   [OutDepth-1:0] out_valid_q;
+  logic   [  OutDepth:0] out_slot;
+
+  always_comb begin
+    out_count = '0;
+    for (int i = 0; i < OutDepth; i++) begin
+      out_count = out_count + (OutDepth + 1)'(out_valid_q[i]);
+    end
+    out_slot = out_count - (OutDepth + 1)'(out_pop);
+  end
+
+  assign w_valid_o = out_valid_q[0];
+  assign w_data_o  = out_q[0].data;
+  assign w_strb_o  = out_q[0].strb;
+  assign w_last_o  = out_q[0].last;
+  assign out_pop   = w_valid_o && w_ready_i;
+  assign w_done    = out_pop && out_q[0].last;
+  assign w_done_id = out_q[0].id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else begin
+      logic [OutDepth-1:0] valid_next;
+      valid_next = out_pop ? {1'b0, out_valid_q[OutDepth-1:1]} : out_valid_q;
+      if (f_valid_q) begin
+        valid_next[out_slot[OutPtrW-1:0]] = 1'b1;
+      end
+      out_valid_q <= valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_pop) begin
+      for (int i = 0; i < OutDepth - 1; i++) begin
+        out_q[i] <= out_q[i+1];
+      end
+    end
+    if (f_valid_q) begin
+      out_q[out_slot[OutPtrW-1:0]] <= '{
+          data: w_data,
+          strb: beat_bad ? '0 : f_q.strb,
+          last: f_q.last,
+          id: f_q.id,
+          slot: f_q.slot
+      };
+    end
+  end
+
+  // W bursts outstanding per store, from AW issue to the last W beat
+  logic [StSlots-1:0][CntW-1:0] w_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_cnt_q <= '0;
+    end else begin
+      for (int s = 0; s < StSlots; s++) begin
+        w_cnt_q[s] <= w_cnt_q[s] + CntW'(issue && job_i.slot == slot_t'(s))
+                      - CntW'(w_done && out_q[0].slot == slot_t'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < StSlots; s++) begin
+      w_busy_o[s] = w_cnt_q[s] != '0;
+      b_busy_o[s] = b_cnt_q[s] != '0;
+    end
+  end
+
+  // ==========================================================================
+  // RAS
+  // ==========================================================================
+
+  logic [NumLanes-1:0] ce0;
+  logic [NumLanes-1:0] ce1;
+  logic [NumLanes-1:0] ue0;
+  logic [NumLanes-1:0] ue1;
+  logic [         3:0] ce_count;
+  logic [         3:0] ue_count;
+
+  always_comb begin
+    ce0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] : '0;
+    ue0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ue[0] : '0;
+    ce1               = (f_valid_q && f_q.need1) ? word_ce[1] : '0;
+    ue1               = (f_valid_q && f_q.need1) ? word_ue[1] : '0;
+    ce_count          = 4'($countones({ce1, ce0}));
+    ue_count          = 4'($countones({ue1, ue0}));
+
+    buf_event_o       = '0;
+    buf_event_o.valid = ue_count != '0 || ce_count != '0;
+    buf_event_o.cls   = ue_count != '0 ? RasStbUe : RasStbCe;
+    buf_event_o.count = 3'(ue_count != '0 ? ue_count : ce_count);
+    if (ue_count > 4'd7 || (ue_count == '0 && ce_count > 4'd7)) begin
+      buf_event_o.count = 3'd7;
+    end
+    buf_event_o.loc = RasLocW'({f_q.pos, 2'd0});
+    for (int w = NumLanes - 1; w >= 0; w--) begin
+      if ((ue_count != '0) ? ue1[w] : ce1[w]) begin
+        buf_event_o.loc = RasLocW'({f_q.pos + StBeatW'(1), 2'(w)});
+      end
+    end
+    for (int w = NumLanes - 1; w >= 0; w--) begin
+      if ((ue_count != '0) ? ue0[w] : ce0[w]) begin
+        buf_event_o.loc = RasLocW'({f_q.pos, 2'(w)});
+      end
+    end
+
+    bus_event_o       = '0;
+    bus_event_o.valid = b_err || late || unexpected || timeout;
+    bus_event_o.cls   = timeout ? RasWrTimeout : b_err ? RasWrErr : late ? RasLateRsp : RasUnexpRsp;
+    bus_event_o.count = 3'd1;
+    bus_event_o.loc   = RasLocW'(event_id);
+    bus_event_o.addr  = event_addr;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_id_o
+  ) && $stable(
+      aw_addr_o
+  ) && $stable(
+      aw_len_o
+  ))
+  else $error("AW changed while stalled");
+
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_data_o
+  ) && $stable(
+      w_strb_o
+  ) && $stable(
+      w_last_o
+  ))
+  else $error("W changed while stalled");
+
+  a_w_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f_valid_q |-> out_slot < (OutDepth + 1)'(OutDepth))
+  else $error("W queue overflow");
+
+  a_track_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> track_free != '0)
+  else $error("more writes than the pool can hold");
+
+  a_job_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i |-> 3'(job_i.block[1:0]) + 3'(job_i.beats_m1) < 3'd4)
+  else $error("write burst crosses a 128-byte boundary");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
