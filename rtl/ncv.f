@@ -41,6 +41,10 @@ rtl/ncv_perm_rdstream.sv
 rtl/ncv_perm_xbar.sv
 rtl/ncv_perm_redalu.sv
 rtl/ncv_perm.sv
+rtl/ncv_agu_thermo.sv
+rtl/ncv_agu_ffs.sv
+rtl/ncv_agu_tlb.sv
+rtl/ncv_agu_miss.sv
 rtl/ncv_agu.sv
 rtl/ncv_mem_rd_ids.sv
 rtl/ncv_mem_wr_ids.sv
