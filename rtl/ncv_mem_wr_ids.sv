@@ -126,7 +126,7 @@ module ncv_mem_wr_ids
     if (req_valid_i && |free_slots && !timeout_o) begin
       if (overlap_ids == '0) begin
         req_ok_o = |free_ids;
-      end else if ($onehot(overlap_ids)) begin
+      end else if ((overlap_ids & (overlap_ids - 1'b1)) == '0) begin
         req_ok_o = 1'b1;
         req_id_o = chain_id;
       end
