@@ -35,6 +35,17 @@ rtl/ncv_ialu_wbq.sv
 rtl/ncv_ialu_alu_pipe.sv
 rtl/ncv_ialu_mul_pipe.sv
 rtl/ncv_ialu.sv
+rtl/ncv_fpu_lzc.sv
+rtl/ncv_fpu_widen.sv
+rtl/ncv_fpu_prep.sv
+rtl/ncv_fpu_fma_align.sv
+rtl/ncv_fpu_fma_shift.sv
+rtl/ncv_fpu_fma_mul.sv
+rtl/ncv_fpu_fma_add.sv
+rtl/ncv_fpu_fma_norm.sv
+rtl/ncv_fpu_fma_round.sv
+rtl/ncv_fpu_fma_path.sv
+rtl/ncv_fpu_fma.sv
 rtl/ncv_fpu.sv
 rtl/ncv_fifo.sv
 rtl/ncv_perm_rdstream.sv

@@ -1,0 +1,38 @@
+# ============================================================================
+# test.mk
+# Lane FMA unit test against the SoftFloat vectors
+# ============================================================================
+
+FPU_BUILD    ?= build/fpu/fma
+FPU_RTL      := rtl/ncv_fpu_lzc.sv rtl/ncv_fpu_fma_align.sv rtl/ncv_fpu_fma_mul.sv \
+                rtl/ncv_fpu_fma_shift.sv rtl/ncv_fpu_fma_add.sv rtl/ncv_fpu_fma_norm.sv rtl/ncv_fpu_fma_round.sv \
+                rtl/ncv_fpu_fma_path.sv rtl/ncv_fpu_fma.sv
+FPU_CASES    := $(sort $(wildcard dv/tests/cases/fpu_fma_*.txt))
+FPU_SEED     ?= 1
+
+$(FPU_BUILD)/Vtb_fpu_fma: $(FPU_RTL) dv/unit/fpu/tb_fpu_fma.sv dv/unit/fpu/tb_fpu_fma.cpp
+	verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal --top-module tb_fpu_fma \
+	  -Mdir $(FPU_BUILD) -o Vtb_fpu_fma \
+	  $(FPU_RTL) dv/unit/fpu/tb_fpu_fma.sv $(CURDIR)/dv/unit/fpu/tb_fpu_fma.cpp
+
+.PHONY: test-fpu-fma
+test-fpu-fma: $(FPU_BUILD)/Vtb_fpu_fma
+	$(FPU_BUILD)/Vtb_fpu_fma +seed=$(FPU_SEED) $(FPU_CASES)
+
+# ncv_fpu with whole instructions, backpressure, kills and a reset
+FPU_UNIT_RTL := rtl/ncv_pkg.sv rtl/ncv_fpu_lzc.sv rtl/ncv_fpu_widen.sv rtl/ncv_fpu_prep.sv \
+                $(filter-out rtl/ncv_fpu_lzc.sv,$(FPU_RTL)) rtl/ncv_fpu.sv
+FPU_UNIT_CASES := $(sort $(wildcard dv/tests/cases/fpu_unit_*.txt))
+
+$(FPU_BUILD)/Vtb_fpu: $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv dv/unit/fpu/tb_fpu.cpp
+	verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM --top-module tb_fpu \
+	  -Mdir $(FPU_BUILD)/unit -o ../Vtb_fpu \
+	  $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv $(CURDIR)/dv/unit/fpu/tb_fpu.cpp
+
+.PHONY: test-fpu-unit test-fpu
+test-fpu-unit: $(FPU_BUILD)/Vtb_fpu
+	$(FPU_BUILD)/Vtb_fpu +seed=$(FPU_SEED) $(FPU_UNIT_CASES)
+	$(FPU_BUILD)/Vtb_fpu +seed=2 +ready=30 +kill=20 $(FPU_UNIT_CASES)
+	$(FPU_BUILD)/Vtb_fpu +seed=3 +ready=90 +reset_at=300 $(FPU_UNIT_CASES)
+
+test-fpu: test-fpu-fma test-fpu-unit
