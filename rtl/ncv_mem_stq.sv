@@ -117,12 +117,17 @@ module ncv_mem_stq
   // --------------------------------------------------------------------------
 
   slot_cnt_t flush_rel;
+  slot_cnt_t commit_bound;
   logic      st_flush;
+
+  // The ROB broadcasts a trapping commit and its flush in one cycle, so the
+  // store committed in the flush cycle is kept
+  assign commit_bound = commit_n_q + slot_cnt_t'(commit_i.valid && commit_i.is_store);
 
   always_comb begin
     flush_rel = slot_cnt_t'(StSlots + 1);
     for (int i = StSlots - 1; i >= 0; i--) begin
-      if (slot_cnt_t'(i) >= commit_n_q && ((slot_cnt_t'(i) < hdr_n_q && flush_hits(
+      if (slot_cnt_t'(i) >= commit_bound && ((slot_cnt_t'(i) < hdr_n_q && flush_hits(
               flush_i, info_q[slot_at(slot_cnt_t'(i))].rob_id
           )) || (slot_cnt_t'(i) < data_n_q && flush_hits(
               flush_i, data_rob_q[slot_at(slot_cnt_t'(i))]
