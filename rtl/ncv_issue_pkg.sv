@@ -163,15 +163,10 @@ package ncv_issue_pkg;
     end
 
     // A narrowing result into a fractional group has more destination beats
-    // than its source groups cover
+    // than its source group covers. A fractional source never adds groups,
+    // because its register holds less than one group of elements.
     info.widest = widest;
     info.groups = count_t'({nregs, 1'b0});
-    if (rd_vs1 && !uop.vs1.is_mask && cover_groups(widest, uop.vs1) > info.groups) begin
-      info.groups = cover_groups(widest, uop.vs1);
-    end
-    if (uop.vs2.valid && !uop.vs2.is_mask && cover_groups(widest, uop.vs2) > info.groups) begin
-      info.groups = cover_groups(widest, uop.vs2);
-    end
     if (use_vd && !uop.vd.is_mask && cover_groups(widest, uop.vd) > info.groups) begin
       info.groups = cover_groups(widest, uop.vd);
     end

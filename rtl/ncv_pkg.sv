@@ -489,11 +489,10 @@ package ncv_pkg;
   // and the pipe selects the part by g. The vd field is the old
   // destination beat holding those elements (the mask destination beat
   // for compares). mask bit j belongs to element g*E + j. The sequencer
-  // sends g = 0 .. G-1, where G is the largest of
-  // 2 * nregs(group) * (widest EEW / group EEW) over the sources and the
-  // destination, so that the groups cover every destination beat (a
-  // narrowing result with a fractional destination needs more groups than
-  // its source has beats). Source beats past their group are not read and
+  // sends g = 0 .. G-1, where G is the larger of 2 * nregs(widest group)
+  // and 2 * nregs(vd) * (widest EEW / vd EEW), so that the groups cover
+  // every destination beat (a narrowing result with a fractional
+  // destination needs more groups than its source has beats). Source beats past their group are not read and
   // arrive as zeros. Every destination beat is written exactly once per
   // instruction.
   typedef struct packed {

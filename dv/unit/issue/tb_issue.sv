@@ -258,13 +258,7 @@ module tb_issue;
       regs = opnd_regs(uop.vd);
     if (regs == 0) regs = nregs_of(uop.lmul);
     groups = 2 * regs;
-    // Enough groups to cover every beat of every operand group
-    if (vs1_read(uop) && !uop.vs1.is_mask &&
-        2 * opnd_regs(uop.vs1) * (widest >> uop.vs1.eew) > groups)
-      groups = 2 * opnd_regs(uop.vs1) * (widest >> uop.vs1.eew);
-    if (uop.vs2.valid && !uop.vs2.is_mask &&
-        2 * opnd_regs(uop.vs2) * (widest >> uop.vs2.eew) > groups)
-      groups = 2 * opnd_regs(uop.vs2) * (widest >> uop.vs2.eew);
+    // Enough groups to cover every destination beat
     if ((uop.vd_write || uop.vd_read) && !uop.vd.is_mask &&
         2 * opnd_regs(uop.vd) * (widest >> uop.vd.eew) > groups)
       groups = 2 * opnd_regs(uop.vd) * (widest >> uop.vd.eew);
