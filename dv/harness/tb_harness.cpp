@@ -1,0 +1,1113 @@
+// ============================================================================
+// tb_harness.cpp
+// Host, AXI, MMU and APB models around ncv_top
+// ============================================================================
+
+#include "tb_harness.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <sstream>
+
+#include "Vncv_tb.h"
+#include "ncv_model.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+std::string hex(uint64_t value) {
+  std::ostringstream out;
+  out << "0x" << std::hex << value;
+  return out.str();
+}
+
+constexpr unsigned kReadIds  = 48;
+constexpr unsigned kWriteIds = 16;
+constexpr unsigned kBeat     = 32;
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Bookkeeping types
+// ----------------------------------------------------------------------------
+
+struct Harness::Record {
+  uint64_t      seq        = 0;
+  int           prog       = -1;
+  bool          wrong      = false;
+  ncv::Request  request;
+  unsigned      rob        = 0;
+  unsigned      tags       = 0;
+  bool          reported   = false;
+  RtlCompletion completion;
+  uint64_t      commit_at  = 0;
+};
+
+struct Harness::Branch {
+  unsigned tag         = 0;
+  uint64_t open_seq    = 0;
+  bool     placed      = false;
+  bool     mispredict  = false;
+  uint64_t event_cycle = 0;
+  size_t   resume_prog = 0;
+};
+
+struct Harness::ReadTxn {
+  unsigned id          = 0;
+  uint64_t addr        = 0;
+  unsigned len         = 0;
+  unsigned sent        = 0;
+  uint64_t ready_cycle = 0;
+  bool     lost        = false;
+};
+
+struct Harness::WriteTxn {
+  unsigned id          = 0;
+  uint64_t addr        = 0;
+  unsigned len         = 0;
+  unsigned received    = 0;
+  uint64_t aw_cycle    = 0;
+  uint64_t b_cycle     = 0;
+  bool     error       = false;
+};
+
+struct Harness::MmuTxn {
+  unsigned slot        = 0;
+  uint64_t vpn         = 0;
+  bool     store       = false;
+  uint64_t ready_cycle = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Construction and reset
+// ----------------------------------------------------------------------------
+
+Harness::Harness(int argc, char **argv, uint64_t seed)
+    : rng(seed), model_memory(pages, phys), context_(new VerilatedContext) {
+  context_->commandArgs(argc, argv);
+  for (int k = 1; k < argc; k++)
+    if (std::strcmp(argv[k], "+verbose") == 0) verbose = true;
+    else if (std::strncmp(argv[k], "+commit_same=", 13) == 0) commit_same_override = std::atof(argv[k] + 13);
+    else if (std::strncmp(argv[k], "+apb_delay=", 11) == 0) apb_delay = unsigned(std::atoi(argv[k] + 11));
+    else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
+  top_.reset(new Vncv_tb(context_.get()));
+  model_memory.on_write = [this](uint64_t paddr, uint8_t value) {
+    pending_bytes_[paddr].push_back(PendingByte{current_seq_, value, current_unordered_});
+    pending_byte_count_++;
+  };
+  // Every input starts at zero, whatever the random initialization. Both
+  // resets fall after the first evaluation, so the asynchronous reset sees an
+  // edge before the first clock.
+  top_->clk_i            = 0;
+  top_->rst_ni           = 1;
+  top_->axi_rst_ni       = 1;
+  top_->dispatch_valid_i = 0;
+  top_->insn_i           = 0;
+  top_->rs1_i            = 0;
+  top_->rs2_i            = 0;
+  top_->vtype_i          = 0;
+  top_->vl_i             = 0;
+  top_->vstart_i         = 0;
+  top_->frm_i            = 0;
+  top_->vxrm_i           = 0;
+  top_->tags_i           = 0;
+  top_->commit_i         = 0;
+  top_->kill_valid_i     = 0;
+  top_->kill_all_i       = 0;
+  top_->kill_tag_i       = 0;
+  top_->resolve_valid_i  = 0;
+  top_->resolve_tag_i    = 0;
+  top_->cmpl_ready_i     = 0;
+  top_->mmu_req_ready_i  = 0;
+  top_->mmu_rsp_valid_i  = 0;
+  top_->mmu_rsp_slot_i   = 0;
+  top_->mmu_rsp_ppn_i    = 0;
+  top_->mmu_rsp_size_i   = 0;
+  top_->mmu_rsp_perm_r_i = 0;
+  top_->mmu_rsp_perm_w_i = 0;
+  top_->mmu_rsp_fault_i  = 0;
+  top_->tlb_flush_i      = 0;
+  top_->aw_ready_i       = 0;
+  top_->w_ready_i        = 0;
+  top_->b_valid_i        = 0;
+  top_->b_id_i           = 0;
+  top_->b_resp_i         = 0;
+  top_->ar_ready_i       = 0;
+  top_->r_valid_i        = 0;
+  top_->r_id_i           = 0;
+  top_->r_resp_i         = 0;
+  top_->r_last_i         = 0;
+  for (unsigned word = 0; word < 8; word++) top_->r_data_i[word] = 0;
+  top_->paddr_i   = 0;
+  top_->psel_i    = 0;
+  top_->penable_i = 0;
+  top_->pwrite_i  = 0;
+  top_->pwdata_i  = 0;
+  top_->pstrb_i   = 0;
+  top_->eval();
+  top_->rst_ni     = 0;
+  top_->axi_rst_ni = 0;
+  top_->eval();
+}
+
+Harness::~Harness() { top_->final(); }
+
+void Harness::preload(uint64_t vaddr, const std::vector<uint8_t> &data) {
+  for (size_t k = 0; k < data.size(); k++) {
+    uint64_t paddr = 0;
+    if (pages.translate(vaddr + k, false, paddr)) {
+      uint64_t base = 0;
+      const PageEntry *entry = pages.lookup(vaddr + k, &base);
+      if (!entry) continue;
+      paddr = (entry->ppn << 12) + (vaddr + k - base);
+    }
+    phys.write8(paddr, data[k]);
+    model_memory.bytes[paddr] = data[k];
+  }
+}
+
+void Harness::preload64(uint64_t vaddr, uint64_t value) {
+  std::vector<uint8_t> data(8);
+  for (unsigned k = 0; k < 8; k++) data[k] = uint8_t(value >> (8 * k));
+  preload(vaddr, data);
+}
+
+void Harness::check_reset_outputs() {
+  bool quiet = !top_->dispatch_ready_o && !top_->cmpl_valid_o && !top_->mmu_req_valid_o &&
+               !top_->aw_valid_o && !top_->w_valid_o && !top_->ar_valid_o && !top_->b_ready_o &&
+               !top_->r_ready_o && !top_->pready_o;
+  checker.expect(quiet, cycle_, "a valid or ready output is high during reset");
+}
+
+void Harness::reset(unsigned cycles, bool with_axi) {
+  in_reset_        = true;
+  top_->rst_ni     = 0;
+  top_->axi_rst_ni = with_axi ? 0 : 1;
+  for (unsigned k = 0; k < cycles; k++) {
+    step();
+    check_reset_outputs();
+  }
+
+  // Everything outstanding with the unit is dropped
+  records_.clear();
+  branches_.clear();
+  mmu_txns_.clear();
+  slot_busy_[0] = slot_busy_[1] = false;
+  dispatch_pending_ = false;
+  wrong_path_mode_  = false;
+  next_rob_         = 0;
+  if (with_axi) {
+    reads_.clear();
+    writes_.clear();
+    w_beats_.clear();
+    r_active_ = false;
+    b_active_ = false;
+  }
+
+  // The register file is cleared to zero after reset
+  ncv::AgnosticPolicy policy = model.policy;
+  model                      = ncv::Model();
+  model.policy               = policy;
+
+  top_->rst_ni     = 1;
+  top_->axi_rst_ni = 1;
+  in_reset_        = false;
+  last_progress_   = cycle_;
+}
+
+void Harness::new_program() {
+  program.clear();
+  next_prog_ = 0;
+  restart_vstart_.clear();
+  cmpl_cycles.clear();
+  dispatch_cycles.clear();
+}
+
+void Harness::reset_axi_only(unsigned cycles) {
+  top_->axi_rst_ni = 0;
+  for (unsigned k = 0; k < cycles; k++) step();
+  reads_.clear();
+  writes_.clear();
+  w_beats_.clear();
+  r_active_        = false;
+  b_active_        = false;
+  top_->axi_rst_ni = 1;
+}
+
+bool Harness::wait_ready(unsigned limit) {
+  for (unsigned k = 0; k < limit; k++) {
+    top_->clk_i = 0;
+    top_->eval();
+    if (top_->dispatch_ready_o) return true;
+    step();
+  }
+  return false;
+}
+
+// ----------------------------------------------------------------------------
+// One clock cycle
+// ----------------------------------------------------------------------------
+
+void Harness::step() {
+  top_->clk_i = 0;
+  drive_inputs();
+  top_->eval();
+  host_decide_commit();
+  top_->eval();
+  sample_and_update();
+  cycle_++;
+  context_->timeInc(1);
+}
+
+void Harness::drive_inputs() {
+  host_drive();
+  axi_drive();
+  mmu_drive();
+}
+
+// ----------------------------------------------------------------------------
+// Host model: dispatch, kill, resolve
+// ----------------------------------------------------------------------------
+
+ncv::Request Harness::next_request(bool &wrong) {
+  wrong = false;
+  if (wrong_path_mode_) {
+    wrong = true;
+    return wrong_path();
+  }
+  ncv::Request request = program[next_prog_].request;
+  auto         restart = restart_vstart_.find(next_prog_);
+  if (restart != restart_vstart_.end()) request.vstart = restart->second;
+  return request;
+}
+
+void Harness::host_drive() {
+  top_->commit_i        = 0;
+  top_->kill_valid_i    = 0;
+  top_->kill_all_i      = 0;
+  top_->kill_tag_i      = 0;
+  top_->resolve_valid_i = 0;
+  top_->resolve_tag_i   = 0;
+  cmpl_ready_now_       = in_reset_ ? false : rng.chance(host.cmpl_ready);
+  if (in_reset_) {
+    top_->dispatch_valid_i = 0;
+    top_->cmpl_ready_i     = 0;
+    return;
+  }
+
+  // Branch events and kills; no completion is taken in a kill cycle, so a
+  // completion can never belong to an instruction killed in its own cycle
+  bool killing = false;
+  if (inject) {
+    top_->kill_valid_i = 1;
+    top_->kill_all_i   = inject->kill_all;
+    top_->kill_tag_i   = inject->tag;
+    killing            = true;
+  } else if (host.kill_all_rate > 0 && rng.chance(host.kill_all_rate) && !records_.empty() &&
+             !dispatch_pending_) {
+    inject             = Injection{false, true, 0};
+    top_->kill_valid_i = 1;
+    top_->kill_all_i   = 1;
+    killing            = true;
+  } else {
+    for (size_t k = 0; k < branches_.size(); k++) {
+      Branch &branch = branches_[k];
+      if (!branch.placed || cycle_ < branch.event_cycle) continue;
+      if (branch.mispredict) {
+        if (dispatch_pending_ && pending_wrong_) {
+          wrong_left_ = 0;
+          continue;
+        }
+        inject             = Injection{true, false, branch.tag};
+        top_->kill_valid_i = 1;
+        top_->kill_tag_i   = branch.tag;
+        killing            = true;
+      } else {
+        top_->resolve_valid_i = 1;
+        top_->resolve_tag_i   = branch.tag;
+        branches_.erase(branches_.begin() + long(k));
+      }
+      break;
+    }
+  }
+  if (killing) cmpl_ready_now_ = false;
+  top_->cmpl_ready_i = cmpl_ready_now_;
+
+  // Dispatch stops once an instruction that discards younger ones has been
+  // reported, and the window stays below the ROB size
+  bool flush_reported = false;
+  for (const Record &record : records_)
+    if (record.reported &&
+        (record.completion.exc || record.completion.vl_trim || record.completion.hw_err))
+      flush_reported = true;
+  if (killing && inject && inject->kill && !inject->kill_all) {
+    for (const Branch &branch : branches_)
+      if (branch.tag == inject->tag && branch.mispredict) wrong_path_mode_ = false;
+  }
+  if (!dispatch_pending_ && !flush_reported && records_.size() < max_in_flight &&
+      !(killing && inject && inject->kill_all) && !rng.chance(host.dispatch_gap)) {
+    bool can_dispatch = wrong_path_mode_ ? (wrong_left_ > 0 && wrong_path)
+                                         : next_prog_ < program.size();
+    if (can_dispatch && !wrong_path_mode_ && host.branch_rate > 0 && branches_.size() < 4 &&
+        rng.chance(host.branch_rate)) {
+      unsigned used = 0;
+      for (const Branch &branch : branches_) used |= 1u << branch.tag;
+      for (unsigned tag = 0; tag < 4; tag++) {
+        if (used & (1u << tag)) continue;
+        Branch branch;
+        branch.tag         = tag;
+        branch.mispredict  = wrong_path && rng.chance(host.mispredict);
+        branch.event_cycle = cycle_ + rng.range(4, host.resolve_max_delay);
+        branch.resume_prog = next_prog_;
+        branches_.push_back(branch);
+        pending_tags_ |= 1u << tag;
+        if (branch.mispredict) {
+          wrong_path_mode_ = true;
+          wrong_left_      = unsigned(rng.range(1, host.wrong_path_max));
+        }
+        break;
+      }
+    }
+    if (can_dispatch) {
+      bool wrong        = false;
+      pending_request_  = next_request(wrong);
+      pending_wrong_    = wrong;
+      pending_prog_     = wrong ? -1 : int(next_prog_);
+      dispatch_pending_ = true;
+      if (wrong) wrong_left_--;
+      else next_prog_++;
+    }
+  }
+
+  top_->dispatch_valid_i = dispatch_pending_;
+  const ncv::Request &r  = pending_request_;
+  top_->insn_i           = r.insn;
+  top_->rs1_i            = r.rs1;
+  top_->rs2_i            = r.rs2;
+  top_->vtype_i          = unsigned(((r.vtype.raw >> 63) << 8) | (r.vtype.raw & 0xff));
+  top_->vl_i             = unsigned(r.vl);
+  top_->vstart_i         = unsigned(r.vstart);
+  top_->frm_i            = r.frm;
+  top_->vxrm_i           = r.vxrm;
+  top_->tags_i           = pending_tags_ | forced_tags_;
+}
+
+// Decided after the outputs settle, so a commit can take the completion
+// reported in the same cycle
+void Harness::host_decide_commit() {
+  commit_now_ = false;
+  if (in_reset_ || records_.empty()) {
+    top_->commit_i = 0;
+    return;
+  }
+  const Record &oldest = records_.front();
+  bool          blocked = oldest.wrong;
+  for (const Branch &branch : branches_)
+    if (branch.placed && oldest.seq >= branch.open_seq) blocked = true;
+  bool flush_type = oldest.reported && (oldest.completion.exc || oldest.completion.vl_trim ||
+                                        oldest.completion.hw_err);
+  if (inject && flush_type) blocked = true;
+
+
+  if (!blocked) {
+    if (oldest.reported && cycle_ >= oldest.commit_at) {
+      commit_now_ = true;
+    } else if (!oldest.reported && top_->cmpl_valid_o && cmpl_ready_now_ &&
+               rng.chance(commit_same_override >= 0 ? commit_same_override : host.commit_same_cycle)) {
+      // Only an ordinary completion is committed in its own cycle here
+      bool ordinary = !top_->cmpl_exc_o && !top_->cmpl_vl_trim_o && !top_->cmpl_hw_err_o;
+      commit_now_   = ordinary || !inject;
+    }
+  }
+  top_->commit_i = commit_now_;
+}
+
+// ----------------------------------------------------------------------------
+// Sampling of every handshake and model update
+// ----------------------------------------------------------------------------
+
+void Harness::sample_and_update() {
+  bool dispatched = top_->dispatch_valid_i && top_->dispatch_ready_o;
+  bool completed  = top_->cmpl_valid_o && top_->cmpl_ready_i;
+  RtlCompletion completion;
+  if (completed) {
+    completion.rob_idx      = top_->cmpl_rob_idx_o;
+    completion.exc          = top_->cmpl_exc_o;
+    completion.cause        = top_->cmpl_cause_o;
+    completion.vstart       = top_->cmpl_vstart_o;
+    completion.vl_trim      = top_->cmpl_vl_trim_o;
+    completion.vl           = top_->cmpl_vl_o;
+    completion.fflags       = top_->cmpl_fflags_o;
+    completion.vxsat        = top_->cmpl_vxsat_o;
+    completion.hw_err       = top_->cmpl_hw_err_o;
+    completion.scalar_valid = top_->cmpl_scalar_valid_o;
+    completion.scalar       = top_->cmpl_scalar_o;
+  }
+  if (verbose && completed)
+    std::printf("%8llu complete rob %u exc %d cause %u vstart %llu trim %d vl %llu scalar %d %llx\n",
+                (unsigned long long)cycle_, completion.rob_idx, completion.exc, completion.cause,
+                (unsigned long long)completion.vstart, completion.vl_trim,
+                (unsigned long long)completion.vl, completion.scalar_valid,
+                (unsigned long long)completion.scalar);
+  if (verbose && commit_now_)
+    std::printf("%8llu commit rob %u\n", (unsigned long long)cycle_, records_.front().rob);
+  bool kill_now = inject.has_value() && !in_reset_;
+  Injection kill = kill_now ? *inject : Injection{};
+
+  axi_update();
+  mmu_update();
+
+  top_->clk_i = 1;
+  top_->eval();
+
+  if (in_reset_) return;
+
+  // Kill first, then the completion, the dispatch and the commit
+  if (kill_now) {
+    if (verbose)
+      std::printf("%8llu kill%s tag %u\n", (unsigned long long)cycle_, kill.kill_all ? " all" : "",
+                  kill.tag);
+    inject.reset();
+    last_kill_cycle = cycle_;
+    size_t position = records_.size();
+    bool   found    = false;
+    if (kill.kill_all) {
+      position = 0;
+      branches_.clear();
+      wrong_path_mode_ = false;
+    } else {
+      for (size_t k = 0; k < branches_.size(); k++) {
+        if (branches_[k].tag != kill.tag) continue;
+        found = true;
+        if (branches_[k].placed) {
+          for (size_t p = 0; p < records_.size(); p++)
+            if (records_[p].seq >= branches_[k].open_seq) {
+              position = p;
+              break;
+            }
+        }
+        branches_.erase(branches_.begin() + long(k), branches_.end());
+        wrong_path_mode_ = false;
+        break;
+      }
+      // A tag set directly by a test: discard from its first holder
+      if (!found)
+        for (size_t p = 0; p < records_.size(); p++)
+          if (records_[p].tags & (1u << kill.tag)) {
+            position = p;
+            break;
+          }
+    }
+    if (position < records_.size()) discard_from(position);
+    last_progress_ = cycle_;
+  }
+
+  if (completed) on_completion(completion);
+
+  if (dispatched) {
+    Record record;
+    record.seq     = next_seq_++;
+    record.prog    = pending_prog_;
+    record.wrong   = pending_wrong_;
+    record.request = pending_request_;
+    record.rob     = next_rob_;
+    record.tags    = pending_tags_ | forced_tags_;
+    next_rob_      = (next_rob_ + 1) % 32;
+    for (Branch &branch : branches_)
+      if (!branch.placed && (record.tags & (1u << branch.tag))) {
+        branch.placed   = true;
+        branch.open_seq = record.seq;
+      }
+    if (first_dispatch_cycle == 0 && record.seq == 0) first_dispatch_cycle = cycle_;
+    if (record.prog >= 0) {
+      if (dispatch_cycles.size() <= size_t(record.prog)) dispatch_cycles.resize(record.prog + 1);
+      dispatch_cycles[record.prog] = cycle_;
+    }
+    if (verbose)
+      std::printf("%8llu dispatch rob %u insn %08x vtype %03llx vl %llu vstart %llu tags %x%s\n",
+                  (unsigned long long)cycle_, record.rob, record.request.insn,
+                  (unsigned long long)(record.request.vtype.raw & 0x1ff),
+                  (unsigned long long)record.request.vl, (unsigned long long)record.request.vstart,
+                  record.tags, record.wrong ? " wrong path" : "");
+    records_.push_back(record);
+    pending_tags_     = 0;
+    forced_tags_      = 0;
+    dispatch_pending_ = false;
+  }
+
+  if (commit_now_) commit_oldest();
+}
+
+void Harness::discard_from(size_t position) {
+  // The sequence of ROB indices continues from the oldest discarded entry
+  next_rob_ = records_[position].rob;
+  size_t resume = next_prog_;
+  for (size_t k = position; k < records_.size(); k++)
+    if (!records_[k].wrong) {
+      resume = size_t(records_[k].prog);
+      break;
+    }
+  next_prog_ = std::min(next_prog_, resume);
+  records_.erase(records_.begin() + long(position), records_.end());
+}
+
+void Harness::on_completion(const RtlCompletion &completion) {
+  last_progress_   = cycle_;
+  last_cmpl_cycle  = cycle_;
+  Record *target   = nullptr;
+  for (Record &record : records_)
+    if (!record.reported) {
+      target = &record;
+      break;
+    }
+  if (!target) {
+    checker.fail(cycle_, "completion with no unreported instruction outstanding");
+    return;
+  }
+  checker.expect(completion.rob_idx == target->rob, cycle_,
+                 "completion ROB index " + std::to_string(completion.rob_idx) + ", expected " +
+                     std::to_string(target->rob));
+  target->reported   = true;
+  target->completion = completion;
+  target->commit_at  = cycle_ + rng.range(1, std::max(1u, host.commit_max_delay));
+  if (target->prog >= 0) {
+    if (cmpl_cycles.size() <= size_t(target->prog)) cmpl_cycles.resize(target->prog + 1);
+    cmpl_cycles[target->prog] = cycle_;
+  }
+}
+
+void Harness::compare_completion(const Record &record, const ncv::Completion &expected) {
+  const RtlCompletion &seen = record.completion;
+  std::ostringstream   what;
+  what << "instruction " << hex(record.request.insn) << " (program index " << record.prog
+       << ", vl " << record.request.vl << ", vstart " << record.request.vstart << ", vtype "
+       << hex(record.request.vtype.raw) << "): ";
+  std::string prefix = what.str();
+
+  if (!expected.modeled) {
+    checker.fail(cycle_, prefix + "not modeled, " + expected.reason);
+    return;
+  }
+  checker.expect(seen.exc == expected.exception, cycle_,
+                 prefix + "exception " + std::to_string(seen.exc) + ", expected " +
+                     std::to_string(expected.exception) + " " + expected.reason);
+  if (seen.exc && expected.exception) {
+    checker.expect(seen.cause == expected.cause, cycle_,
+                   prefix + "cause " + std::to_string(seen.cause) + ", expected " +
+                       std::to_string(expected.cause));
+    // The vstart of an illegal-instruction completion is left open: the
+    // unchanged CSR value and 0 are both accepted
+    bool vstart_ok = seen.vstart == expected.vstart ||
+                     (expected.cause == ncv::CAUSE_ILLEGAL_INSN && seen.vstart == 0);
+    checker.expect(vstart_ok, cycle_,
+                   prefix + "vstart " + std::to_string(seen.vstart) + ", expected " +
+                       std::to_string(expected.vstart));
+  } else if (!seen.exc) {
+    checker.expect(seen.vstart == 0, cycle_, prefix + "vstart not 0 without exception");
+  }
+  checker.expect(seen.vl_trim == expected.vl_trimmed, cycle_, prefix + "vl trim mismatch");
+  if (seen.vl_trim && expected.vl_trimmed)
+    checker.expect(seen.vl == expected.vl, cycle_,
+                   prefix + "trimmed vl " + std::to_string(seen.vl) + ", expected " +
+                       std::to_string(expected.vl));
+  checker.expect(seen.fflags == expected.fflags, cycle_,
+                 prefix + "fflags " + hex(seen.fflags) + ", expected " + hex(expected.fflags));
+  checker.expect(seen.vxsat == expected.vxsat, cycle_,
+                 prefix + "vxsat " + std::to_string(seen.vxsat) + ", expected " +
+                     std::to_string(expected.vxsat));
+  checker.expect(!seen.hw_err, cycle_, prefix + "unexpected hardware error");
+  checker.expect(seen.scalar_valid == expected.has_scalar, cycle_, prefix + "scalar_valid mismatch");
+  if (seen.scalar_valid && expected.has_scalar)
+    checker.expect(seen.scalar == expected.scalar, cycle_,
+                   prefix + "scalar " + hex(seen.scalar) + ", expected " + hex(expected.scalar));
+}
+
+void Harness::commit_oldest() {
+  if (records_.empty() || !records_.front().reported) {
+    checker.fail(cycle_, "host committed with nothing reported");
+    return;
+  }
+  Record record = records_.front();
+  records_.pop_front();
+  last_progress_ = cycle_;
+  committed_++;
+
+  ncv::Decoded decoded = ncv::decode(record.request.insn, record.request.vtype, record.request.frm);
+  current_seq_         = record.seq;
+  current_unordered_   = decoded.kind == ncv::Kind::Store && decoded.mop == 1;
+  ncv::Completion expected = model.execute(record.request, model_memory);
+  compare_completion(record, expected);
+  if (record.prog >= 0) {
+    restart_vstart_.erase(size_t(record.prog));
+    if (after_commit && !expected.exception) after_commit(size_t(record.prog), expected);
+  }
+
+  // A completion with an exception, hardware error or trimmed vl discards
+  // every younger instruction
+  const RtlCompletion &seen = record.completion;
+  if (seen.exc || seen.vl_trim || seen.hw_err) {
+    // The host redirects after the flush: a dispatch still waiting for ready
+    // is withdrawn, as a core drops the instruction in its own dispatch stage
+    next_rob_ = (record.rob + 1) % 32;
+    records_.clear();
+    dispatch_pending_ = false;
+    branches_.clear();
+    wrong_path_mode_ = false;
+    pending_tags_    = 0;
+    handle_trap(record, expected);
+  }
+}
+
+// Trap handler of the host: fixes the fault and restarts from vstart
+void Harness::handle_trap(const Record &record, const ncv::Completion &expected) {
+  if (record.prog < 0) return;
+  size_t prog = size_t(record.prog);
+  if (!expected.exception || expected.cause == ncv::CAUSE_ILLEGAL_INSN || expected.vl_trimmed) {
+    next_prog_ = prog + 1;
+    return;
+  }
+  uint64_t vaddr = model_memory.last_fault_vaddr;
+  PageEntry *entry = pages.lookup_mut(vaddr);
+  if (!entry) {
+    pages.map(vaddr & ~0xfffull, vaddr & ~0xfffull, 4096, PAGE_4K);
+  } else {
+    entry->fault = 0;
+    entry->read  = true;
+    entry->write = true;
+  }
+  uint64_t paddr = 0;
+  if (!pages.translate(vaddr, false, paddr)) {
+    phys.read_error_blocks.erase(paddr & ~31ull);
+    for (uint64_t block = paddr & ~127ull; block < (paddr & ~127ull) + 128; block += 32)
+      phys.lost_blocks.erase(block);
+  }
+  restart_vstart_[prog] = expected.vstart;
+  next_prog_            = prog;
+}
+
+void Harness::open_branch(unsigned tag, bool mispredict, unsigned wrong_count) {
+  Branch branch;
+  branch.tag         = tag;
+  branch.mispredict  = mispredict;
+  branch.event_cycle = UINT64_MAX;
+  branch.resume_prog = next_prog_;
+  branches_.push_back(branch);
+  pending_tags_ |= 1u << tag;
+  if (mispredict) {
+    wrong_path_mode_ = true;
+    wrong_left_      = wrong_count;
+  }
+}
+
+void Harness::fire_branch_events() {
+  for (Branch &branch : branches_) branch.event_cycle = cycle_;
+}
+
+bool Harness::program_done() const {
+  return next_prog_ >= program.size() && records_.empty() && !dispatch_pending_;
+}
+
+bool Harness::ras_irq() const { return top_->ras_irq_o; }
+
+bool Harness::idle() const {
+  return reads_.empty() && writes_.empty() && w_beats_.empty() && mmu_txns_.empty();
+}
+
+// ----------------------------------------------------------------------------
+// AXI memory model
+// ----------------------------------------------------------------------------
+
+void Harness::axi_drive() {
+  bool fixed = axi.fixed;
+  aw_ready_  = !in_reset_ && (fixed || rng.chance(axi.aw_ready));
+  w_ready_   = !in_reset_ && (fixed || rng.chance(axi.w_ready));
+  if (axi.w_after_aw) {
+    size_t open_beats = 0;
+    for (auto &txn : writes_) open_beats += txn->len + 1 - std::min(txn->received, txn->len + 1);
+    if (open_beats <= w_beats_.size()) w_ready_ = false;
+  }
+  ar_ready_  = !in_reset_ && (fixed || rng.chance(axi.ar_ready));
+  top_->aw_ready_i = aw_ready_;
+  top_->w_ready_i  = w_ready_;
+  top_->ar_ready_i = ar_ready_;
+
+  // Read data: a beat offered stays until it is taken
+  if (!r_active_ && !reads_.empty() && (fixed || !rng.chance(axi.r_gap))) {
+    std::vector<unsigned> ready;
+    uint64_t              oldest = UINT64_MAX;
+    unsigned              oldest_id = 0;
+    for (auto &entry : reads_) {
+      ReadTxn &txn = *entry.second;
+      if (txn.lost || txn.ready_cycle > cycle_) continue;
+      ready.push_back(txn.id);
+      if (txn.ready_cycle < oldest) {
+        oldest    = txn.ready_cycle;
+        oldest_id = txn.id;
+      }
+    }
+    if (!ready.empty()) {
+      r_active_ = true;
+      r_id_     = (axi.reorder && !fixed) ? ready[rng.below(ready.size())] : oldest_id;
+    }
+  }
+  top_->r_valid_i = r_active_;
+  if (r_active_) {
+    ReadTxn &txn      = *reads_[r_id_];
+    uint64_t beat     = (txn.addr & ~uint64_t(kBeat - 1)) + uint64_t(kBeat) * txn.sent;
+    top_->r_id_i      = txn.id;
+    top_->r_last_i    = txn.sent == txn.len;
+    auto error        = phys.read_error_blocks.find(beat);
+    top_->r_resp_i    = error == phys.read_error_blocks.end() ? 0 : error->second;
+    for (unsigned word = 0; word < 8; word++) {
+      uint32_t value = 0;
+      for (unsigned k = 0; k < 4; k++) value |= uint32_t(phys.read8(beat + 4 * word + k)) << (8 * k);
+      top_->r_data_i[word] = value;
+    }
+  }
+
+  // Write responses, in order per ID
+  if (!b_active_ && (fixed || !rng.chance(axi.b_gap))) {
+    std::set<unsigned> seen_ids;
+    for (auto &txn : writes_) {
+      if (seen_ids.count(txn->id)) continue;
+      seen_ids.insert(txn->id);
+      if (txn->received > txn->len && txn->b_cycle <= cycle_) {
+        b_active_ = true;
+        b_id_     = txn->id;
+        b_resp_   = txn->error ? 2 : 0;
+        break;
+      }
+    }
+  }
+  top_->b_valid_i = b_active_;
+  top_->b_id_i    = b_id_;
+  top_->b_resp_i  = b_resp_;
+}
+
+void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe) {
+  for (unsigned k = 0; k < kBeat; k++) {
+    if (!strobe[k]) continue;
+    uint64_t paddr = address + k;
+    auto     it    = pending_bytes_.find(paddr);
+    if (it == pending_bytes_.end() || it->second.empty()) {
+      checker.fail(cycle_, "AXI write to " + hex(paddr) +
+                               " that no committed store has pending (uncommitted or killed store)");
+      continue;
+    }
+    auto &queue   = it->second;
+    bool  matched = false;
+    if (queue.front().value == data[k]) {
+      queue.pop_front();
+      matched = true;
+    } else if (queue.front().unordered) {
+      uint64_t seq = queue.front().seq;
+      for (auto entry = queue.begin(); entry != queue.end() && entry->seq == seq; ++entry)
+        if (entry->value == data[k]) {
+          queue.erase(entry);
+          matched = true;
+          break;
+        }
+    }
+    if (!matched) {
+      checker.fail(cycle_, "AXI write to " + hex(paddr) + " with " + hex(data[k]) +
+                               ", the oldest committed store writes " + hex(queue.front().value));
+      queue.pop_front();
+    }
+    pending_byte_count_--;
+    if (queue.empty()) pending_bytes_.erase(it);
+    if (!phys.write_error_blocks.count(paddr & ~31ull)) phys.write8(paddr, data[k]);
+  }
+}
+
+void Harness::axi_update() {
+  unsigned latency = axi.fixed ? axi.fixed_latency
+                               : unsigned(rng.range(axi.min_latency, axi.max_latency));
+
+  // Read address
+  if (top_->ar_valid_o && ar_ready_) {
+    ar_count++;
+    auto     txn = std::make_unique<ReadTxn>();
+    txn->id      = top_->ar_id_o;
+    txn->addr    = top_->ar_addr_o;
+    txn->len     = top_->ar_len_o;
+    txn->ready_cycle = cycle_ + latency;
+    uint64_t start = txn->addr & ~uint64_t(kBeat - 1);
+    uint64_t end   = start + uint64_t(kBeat) * (txn->len + 1) - 1;
+    checker.expect(txn->id < kReadIds, cycle_, "ARID " + std::to_string(txn->id) + " above 47");
+    checker.expect(!reads_.count(txn->id), cycle_, "ARID " + std::to_string(txn->id) + " reused while busy");
+    checker.expect(top_->ar_size_o == 5 && top_->ar_burst_o == 1 && top_->ar_attr_o == 0, cycle_,
+                   "AR size, burst or attributes");
+    checker.expect(txn->len <= 3 && (start >> 7) == (end >> 7), cycle_,
+                   "AR burst " + hex(txn->addr) + " len " + std::to_string(txn->len) +
+                       " crosses 128 bytes");
+    for (uint64_t block = start; block <= end; block += kBeat)
+      if (phys.lost_blocks.count(block)) txn->lost = true;
+
+    // A lost response loses the whole burst, so every block of it faults
+    if (txn->lost)
+      for (uint64_t block = start; block <= end; block += kBeat) phys.lost_blocks.insert(block);
+    if (txn->lost && axi.lost_release) {
+      txn->lost        = false;
+      txn->ready_cycle = cycle_ + axi.lost_release;
+    }
+    reads_[txn->id] = std::move(txn);
+  }
+
+  // Read data
+  if (r_active_ && top_->r_ready_o) {
+    ReadTxn &txn = *reads_[r_id_];
+    txn.sent++;
+    r_beats++;
+    last_r_cycle = cycle_;
+    if (txn.sent > txn.len) reads_.erase(r_id_);
+    r_active_ = false;
+  }
+
+  // Write address and data
+  if (top_->aw_valid_o && aw_ready_) {
+    aw_count++;
+    auto txn      = std::make_unique<WriteTxn>();
+    txn->id       = top_->aw_id_o;
+    txn->addr     = top_->aw_addr_o;
+    txn->len      = top_->aw_len_o;
+    txn->aw_cycle = cycle_;
+    if (verbose)
+      std::printf("%8llu AW id %u addr %llx len %u\n", (unsigned long long)cycle_, txn->id,
+                  (unsigned long long)txn->addr, txn->len);
+    uint64_t start = txn->addr & ~uint64_t(kBeat - 1);
+    uint64_t end   = start + uint64_t(kBeat) * (txn->len + 1) - 1;
+    checker.expect(txn->id < kWriteIds, cycle_, "AWID above 15");
+    checker.expect(top_->aw_size_o == 5 && top_->aw_burst_o == 1 && top_->aw_attr_o == 0, cycle_,
+                   "AW size, burst or attributes");
+    checker.expect(txn->len <= 3 && (start >> 7) == (end >> 7), cycle_, "AW burst crosses 128 bytes");
+    writes_.push_back(std::move(txn));
+  }
+  if (top_->w_valid_o && w_ready_) {
+    std::vector<uint8_t> beat(2 * kBeat + 1);
+    for (unsigned word = 0; word < 8; word++)
+      for (unsigned k = 0; k < 4; k++) beat[4 * word + k] = uint8_t(top_->w_data_o[word] >> (8 * k));
+    for (unsigned k = 0; k < kBeat; k++) beat[kBeat + k] = (top_->w_strb_o >> k) & 1;
+    beat[2 * kBeat] = top_->w_last_o;
+    if (verbose)
+      std::printf("%8llu W strb %08x last %d\n", (unsigned long long)cycle_, unsigned(top_->w_strb_o),
+                  int(top_->w_last_o));
+    w_beats_.push_back(beat);
+    last_w_cycle = cycle_;
+  }
+  while (!w_beats_.empty()) {
+    WriteTxn *target = nullptr;
+    for (auto &txn : writes_)
+      if (txn->received <= txn->len) {
+        target = txn.get();
+        break;
+      }
+    if (!target) break;
+    std::vector<uint8_t> beat = w_beats_.front();
+    w_beats_.pop_front();
+    uint64_t address = (target->addr & ~uint64_t(kBeat - 1)) + uint64_t(kBeat) * target->received;
+    checker.expect(bool(beat[2 * kBeat]) == (target->received == target->len), cycle_, "WLAST misplaced");
+    for (unsigned k = 0; k < kBeat; k++)
+      if (beat[kBeat + k] && phys.write_error_blocks.count((address + k) & ~31ull)) target->error = true;
+    apply_write_beat(address, beat.data(), beat.data() + kBeat);
+    target->received++;
+    if (target->received > target->len)
+      target->b_cycle = axi.fixed ? std::max(cycle_ + 1, target->aw_cycle + axi.fixed_latency)
+                                  : cycle_ + latency;
+  }
+
+  // Write response
+  if (b_active_ && top_->b_ready_o) {
+    if (verbose)
+      std::printf("%8llu B id %u resp %u\n", (unsigned long long)cycle_, b_id_, b_resp_);
+    for (auto it = writes_.begin(); it != writes_.end(); ++it)
+      if ((*it)->id == b_id_) {
+        writes_.erase(it);
+        break;
+      }
+    b_active_ = false;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// MMU model
+// ----------------------------------------------------------------------------
+
+void Harness::mmu_drive() {
+  mmu_ready_             = !in_reset_ && rng.chance(mmu.req_ready);
+  top_->mmu_req_ready_i  = mmu_ready_;
+  top_->mmu_rsp_valid_i  = 0;
+  top_->tlb_flush_i      = !in_reset_ && mmu.flush_rate > 0 && rng.chance(mmu.flush_rate);
+  if (in_reset_) return;
+
+  std::vector<size_t> ready;
+  for (size_t k = 0; k < mmu_txns_.size(); k++)
+    if (mmu_txns_[k]->ready_cycle <= cycle_) ready.push_back(k);
+  if (ready.empty()) return;
+  MmuTxn &txn = *mmu_txns_[ready[rng.below(ready.size())]];
+  txn.ready_cycle = UINT64_MAX - 1;  // marks the one answered this cycle
+
+  uint64_t         base  = 0;
+  const PageEntry *entry = pages.lookup(txn.vpn << 12, &base);
+  top_->mmu_rsp_valid_i  = 1;
+  top_->mmu_rsp_slot_i   = txn.slot;
+  if (!entry) {
+    top_->mmu_rsp_ppn_i    = 0;
+    top_->mmu_rsp_size_i   = 0;
+    top_->mmu_rsp_perm_r_i = 0;
+    top_->mmu_rsp_perm_w_i = 0;
+    top_->mmu_rsp_fault_i  = 1;
+  } else {
+    top_->mmu_rsp_ppn_i    = entry->ppn;
+    top_->mmu_rsp_size_i   = entry->size;
+    top_->mmu_rsp_perm_r_i = entry->read;
+    top_->mmu_rsp_perm_w_i = entry->write;
+    top_->mmu_rsp_fault_i  = entry->fault;
+  }
+}
+
+void Harness::mmu_update() {
+  if (in_reset_) return;
+  for (size_t k = 0; k < mmu_txns_.size(); k++)
+    if (mmu_txns_[k]->ready_cycle == UINT64_MAX - 1) {
+      slot_busy_[mmu_txns_[k]->slot] = false;
+      mmu_txns_.erase(mmu_txns_.begin() + long(k));
+      break;
+    }
+  if (top_->mmu_req_valid_o && mmu_ready_) {
+    auto txn   = std::make_unique<MmuTxn>();
+    txn->slot  = top_->mmu_req_slot_o;
+    txn->vpn   = top_->mmu_req_vpn_o;
+    txn->store = top_->mmu_req_store_o;
+    txn->ready_cycle = cycle_ + rng.range(mmu.min_latency, mmu.max_latency);
+    checker.expect(!slot_busy_[txn->slot], cycle_, "MMU request on a busy miss slot");
+    slot_busy_[txn->slot] = true;
+    mmu_txns_.push_back(std::move(txn));
+  }
+}
+
+// ----------------------------------------------------------------------------
+// APB driver
+// ----------------------------------------------------------------------------
+
+uint32_t Harness::apb_read(uint32_t address, bool *slverr) {
+  top_->paddr_i   = address;
+  top_->pwrite_i  = 0;
+  top_->pstrb_i   = 0;
+  top_->psel_i    = 1;
+  top_->penable_i = 0;
+  step();
+  top_->penable_i = 1;
+  uint32_t data   = 0;
+  for (unsigned k = 0; k < 16; k++) {
+    top_->clk_i = 0;
+    top_->eval();
+    if (top_->pready_o) {
+      data = top_->prdata_o;
+      if (slverr) *slverr = top_->pslverr_o;
+      step();
+      top_->psel_i    = 0;
+      top_->penable_i = 0;
+      return data;
+    }
+    step();
+  }
+  checker.fail(cycle_, "APB read of " + hex(address) + " never completed");
+  top_->psel_i    = 0;
+  top_->penable_i = 0;
+  return data;
+}
+
+void Harness::apb_write(uint32_t address, uint32_t value, bool *slverr) {
+  top_->paddr_i   = address;
+  top_->pwrite_i  = 1;
+  top_->pwdata_i  = value;
+  top_->pstrb_i   = 0xf;
+  top_->psel_i    = 1;
+  top_->penable_i = 0;
+  step();
+  top_->penable_i = 1;
+  for (unsigned k = 0; k < 16; k++) {
+    top_->clk_i = 0;
+    top_->eval();
+    if (top_->pready_o) {
+      if (slverr) *slverr = top_->pslverr_o;
+      step();
+      top_->psel_i    = 0;
+      top_->penable_i = 0;
+      return;
+    }
+    step();
+  }
+  checker.fail(cycle_, "APB write of " + hex(address) + " never completed");
+  top_->psel_i    = 0;
+  top_->penable_i = 0;
+}
+
+// ----------------------------------------------------------------------------
+// Whole runs
+// ----------------------------------------------------------------------------
+
+void Harness::run_until_done() {
+  while (!program_done()) {
+    step();
+    if (checker.failures > 50) {
+      std::printf("stopping after %llu errors\n", (unsigned long long)checker.failures);
+      return;
+    }
+    if (cycle_ - last_progress_ > stall_cycles) {
+      checker.fail(cycle_, "watchdog: no completion or commit for " + std::to_string(stall_cycles) +
+                               " cycles (committed " + std::to_string(committed_) + " of " +
+                               std::to_string(program.size()) + ")");
+      return;
+    }
+    if (cycle_ > max_cycles) {
+      checker.fail(cycle_, "watchdog: cycle limit reached");
+      return;
+    }
+  }
+}
+
+void Harness::final_checks() {
+  // Drain the committed stores
+  uint64_t start = cycle_;
+  while (!(top_->mem_idle_o && idle() && pending_byte_count_ == 0)) {
+    step();
+    if (cycle_ - start > stall_cycles) {
+      checker.fail(cycle_, "watchdog: memory never idle after the program (" +
+                               std::to_string(pending_byte_count_) + " committed bytes unwritten)");
+      return;
+    }
+  }
+
+  // Bus memory against the model's memory
+  std::set<uint64_t> addresses;
+  for (auto &entry : phys.contents()) addresses.insert(entry.first);
+  for (auto &entry : model_memory.bytes) addresses.insert(entry.first);
+  unsigned mismatches = 0;
+  for (uint64_t paddr : addresses) {
+    if (phys.write_error_blocks.count(paddr & ~31ull)) continue;
+    auto    it       = model_memory.bytes.find(paddr);
+    uint8_t expected = it == model_memory.bytes.end() ? 0 : it->second;
+    if (phys.read8(paddr) != expected) {
+      if (mismatches++ < 8)
+        checker.fail(cycle_, "memory " + hex(paddr) + " holds " + hex(phys.read8(paddr)) +
+                                 ", expected " + hex(expected));
+    }
+  }
+  checker.expect(mismatches == 0, cycle_, std::to_string(mismatches) + " memory bytes differ");
+  checker.expect(!top_->ras_irq_o, cycle_, "RAS interrupt raised with no error injected");
+}
+
+bool Harness::run() {
+  reset(8, true);
+  checker.expect(wait_ready(200), cycle_, "dispatch ready after reset");
+  run_until_done();
+  if (!checker.failed()) final_checks();
+  return !checker.failed();
+}
+
+}  // namespace tb

@@ -1,0 +1,263 @@
+// ============================================================================
+// tb_harness.h
+// Host, AXI, MMU and APB models around ncv_top
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+
+class Vncv_tb;
+class VerilatedContext;
+class VerilatedFstC;
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Configuration
+// ----------------------------------------------------------------------------
+
+struct AxiConfig {
+  unsigned min_latency   = 10;
+  unsigned max_latency   = 60;
+  double   aw_ready      = 0.8;
+  double   w_ready       = 0.8;
+  double   ar_ready      = 0.8;
+  double   r_gap         = 0.1;
+  double   b_gap         = 0.1;
+  bool     reorder       = true;   // responses on different IDs in any order
+  bool     fixed         = false;  // fixed latency, no backpressure, in order
+  unsigned fixed_latency = 40;
+  uint64_t lost_release  = 0;      // cycles until a lost read answers late, 0 never
+  bool     w_after_aw    = false;  // take W beats only for an accepted AW (+w_after_aw)
+};
+
+struct MmuConfig {
+  unsigned min_latency = 1;
+  unsigned max_latency = 20;
+  double   req_ready   = 0.8;
+  double   flush_rate  = 0.0;  // chance per cycle of a TLB flush pulse
+};
+
+struct HostConfig {
+  double   dispatch_gap      = 0.3;   // chance of an idle dispatch cycle
+  double   cmpl_ready        = 0.9;
+  double   commit_same_cycle = 0.5;   // commit in the completion cycle
+  unsigned commit_max_delay  = 8;
+  double   branch_rate       = 0.0;   // chance per dispatch of a predicted branch
+  double   mispredict        = 0.5;
+  unsigned wrong_path_max    = 6;
+  unsigned resolve_max_delay = 40;
+  double   kill_all_rate     = 0.0;   // chance per cycle
+};
+
+// ----------------------------------------------------------------------------
+// Completion seen at the ports
+// ----------------------------------------------------------------------------
+
+struct RtlCompletion {
+  unsigned rob_idx      = 0;
+  bool     exc          = false;
+  unsigned cause        = 0;
+  uint64_t vstart       = 0;
+  bool     vl_trim      = false;
+  uint64_t vl           = 0;
+  unsigned fflags       = 0;
+  bool     vxsat        = false;
+  bool     hw_err       = false;
+  bool     scalar_valid = false;
+  uint64_t scalar       = 0;
+};
+
+// One instruction of a test program
+struct ProgramEntry {
+  ncv::Request request;
+};
+
+// ----------------------------------------------------------------------------
+// Harness
+// ----------------------------------------------------------------------------
+
+class Harness {
+ public:
+  Harness(int argc, char **argv, uint64_t seed);
+  ~Harness();
+
+  // Models and configuration, set before run()
+  Rng         rng;
+  Checker     checker;
+  PageTable   pages;
+  PhysMemory  phys;
+  ModelMemory model_memory;
+  ncv::Model  model;
+  AxiConfig   axi;
+  MmuConfig   mmu;
+  HostConfig  host;
+
+  uint64_t max_cycles    = 200000;
+  size_t   max_in_flight = 28;
+  uint64_t stall_cycles = 20000;  // cycles without a completion or commit
+
+  // Writes a byte to both the bus memory and the model's memory
+  void preload(uint64_t vaddr, const std::vector<uint8_t> &data);
+  void preload64(uint64_t vaddr, uint64_t value);
+
+  // Program in program order, plus a generator for wrong-path filler
+  std::vector<ProgramEntry> program;
+  std::function<ncv::Request()> wrong_path;
+
+  // Resets, runs the program to the end and checks the final state
+  bool run();
+
+  // Starts a new program from its first instruction
+  void new_program();
+
+  // Lower level control for directed tests
+  void reset(unsigned cycles, bool with_axi = true);
+  // axi_rst_ni alone, as the interconnect reset does it, with memory idle
+  void reset_axi_only(unsigned cycles);
+  void step();
+  bool idle() const;
+  uint64_t cycle() const { return cycle_; }
+  bool     wait_ready(unsigned limit);
+  void     run_until_done();
+  void     final_checks();
+
+  // APB accesses, each a complete transfer
+  uint32_t apb_read(uint32_t address, bool *slverr = nullptr);
+  void     apb_write(uint32_t address, uint32_t value, bool *slverr = nullptr);
+
+  // Events for the target tests
+  uint64_t first_dispatch_cycle = 0;
+  uint64_t last_r_cycle         = 0;
+  uint64_t last_w_cycle         = 0;
+  uint64_t last_cmpl_cycle      = 0;
+  uint64_t ar_count             = 0;
+  uint64_t aw_count             = 0;
+  unsigned reads_outstanding() const { return unsigned(reads_.size()); }
+  bool     ras_irq() const;
+  std::vector<uint64_t> cmpl_cycles;      // per program index, cycle of its completion
+  std::vector<uint64_t> dispatch_cycles;  // per program index, cycle of its last dispatch
+
+  // Host operations injected by directed tests, applied on the next step()
+  struct Injection {
+    bool     kill     = false;
+    bool     kill_all = false;
+    unsigned tag      = 0;
+  };
+  std::optional<Injection> inject;
+  unsigned                 committed_count() const { return committed_; }
+  size_t                   next_program_index() const { return next_prog_; }
+  void set_dispatch_tags(unsigned tags) { forced_tags_ = tags; }
+
+  // Directed branches: opens one on the next dispatch, with wrong_count
+  // wrong-path instructions when mispredicted, and fires its resolve or kill
+  // only when fire_branch_events() is called
+  void     open_branch(unsigned tag, bool mispredict, unsigned wrong_count);
+  void     fire_branch_events();
+  uint64_t last_kill_cycle = 0;
+  uint64_t r_beats         = 0;
+
+  // Prints every dispatch, completion, commit and kill (+verbose)
+  bool verbose = false;
+
+  // +commit_same=P overrides the chance of a commit in the completion cycle
+  double commit_same_override = -1.0;
+
+  // +apb_delay=N delays the first APB access of reset_apb by N cycles
+  unsigned apb_delay = 0;
+
+  // Called after the model executes each committed program instruction
+  std::function<void(size_t prog, const ncv::Completion &completion)> after_commit;
+
+ private:
+  struct Record;
+  struct Branch;
+  struct ReadTxn;
+  struct WriteTxn;
+  struct MmuTxn;
+
+  void drive_inputs();
+  void host_decide_commit();
+  void sample_and_update();
+  void axi_drive();
+  void axi_update();
+  void mmu_drive();
+  void mmu_update();
+  void host_drive();
+  void check_reset_outputs();
+
+  void     on_completion(const RtlCompletion &completion);
+  void     commit_oldest();
+  void     discard_from(size_t position);
+  void     handle_trap(const Record &record, const ncv::Completion &expected);
+  ncv::Request next_request(bool &wrong);
+  void     apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe);
+  void     compare_completion(const Record &record, const ncv::Completion &expected);
+  bool     program_done() const;
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vncv_tb>          top_;
+  uint64_t                          cycle_ = 0;
+  bool                              in_reset_ = false;
+
+  // Host state
+  std::deque<Record>              records_;
+  std::vector<Branch>             branches_;
+  size_t                          next_prog_    = 0;
+  uint64_t                        next_seq_     = 0;
+  unsigned                        next_rob_     = 0;
+  unsigned                        committed_    = 0;
+  uint64_t                        last_progress_ = 0;
+  bool                            dispatch_pending_ = false;
+  ncv::Request                    pending_request_;
+  bool                            pending_wrong_ = false;
+  int                             pending_prog_  = -1;
+  unsigned                        pending_tags_  = 0;
+  std::map<size_t, uint64_t>      restart_vstart_;
+  bool                            commit_now_   = false;
+  bool                            cmpl_ready_now_ = false;
+  unsigned                        forced_tags_  = 0;
+  bool                            wrong_path_mode_ = false;
+  unsigned                        wrong_left_   = 0;
+
+  // AXI state
+  std::map<unsigned, std::unique_ptr<ReadTxn>> reads_;   // by ARID
+  std::deque<std::unique_ptr<WriteTxn>>        writes_;  // AW order
+  std::deque<std::vector<uint8_t>>             w_beats_; // data and strobes before their AW
+  std::map<unsigned, unsigned>                 write_ids_busy_;
+  bool     r_active_ = false;
+  unsigned r_id_     = 0;
+  bool     b_active_ = false;
+  unsigned b_id_     = 0;
+  unsigned b_resp_   = 0;
+  bool     aw_ready_ = false;
+  bool     w_ready_  = false;
+  bool     ar_ready_ = false;
+
+  // Expected byte writes of committed stores, oldest first, per address
+  struct PendingByte {
+    uint64_t seq;
+    uint8_t  value;
+    bool     unordered;
+  };
+  std::unordered_map<uint64_t, std::deque<PendingByte>> pending_bytes_;
+  uint64_t current_seq_      = 0;
+  bool     current_unordered_ = false;
+  uint64_t pending_byte_count_ = 0;
+
+  // MMU state
+  std::vector<std::unique_ptr<MmuTxn>> mmu_txns_;
+  bool                                 mmu_ready_ = false;
+  bool                                 slot_busy_[2] = {false, false};
+};
+
+}  // namespace tb

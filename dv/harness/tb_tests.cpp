@@ -1,0 +1,804 @@
+// ============================================================================
+// tb_tests.cpp
+// Directed, random and target tests of ncv_top
+// ============================================================================
+
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "ncv_encode.h"
+#include "ncv_ras_regs.h"
+#include "tb_harness.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+using namespace ncv::enc;
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Address map of the tests
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kData        = 0x80000000ull;       // 64 KiB of operands
+constexpr uint64_t kDataPhys    = 0x1280000000ull;
+constexpr uint64_t kDataBytes   = 64 * 1024;
+constexpr uint64_t kInit        = 0x81000000ull;       // register images
+constexpr uint64_t kScratch     = 0x90000000ull;       // final register dump
+constexpr uint64_t kStream      = 0xa0000000ull;       // bandwidth streams, one 2 MiB page
+constexpr uint64_t kHuge        = 0x100000000ull;      // 32 KiB used of one 1 GiB page
+constexpr uint64_t kHugePhys    = 0x8000000000ull;
+
+ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
+                  bool vma = false, uint64_t rs1 = 0, uint64_t rs2 = 0) {
+  ncv::Request r;
+  r.insn  = insn;
+  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
+  r.vl    = vl;
+  r.rs1   = rs1;
+  r.rs2   = rs2;
+  return r;
+}
+
+void standard_map(Harness &h) {
+  h.pages.map(kData, kDataPhys, kDataBytes, PAGE_4K);
+  h.pages.map(kInit, kInit, 8192, PAGE_4K);
+  h.pages.map(kScratch, kScratch, 8192, PAGE_4K);
+  h.pages.map(kHuge, kHugePhys, 1ull << 30, PAGE_1G);
+}
+
+// Fills every register from random memory with whole-register loads
+void init_registers(Harness &h) {
+  std::vector<uint8_t> image(32 * 64);
+  for (auto &byte : image) byte = uint8_t(h.rng.next());
+  h.preload(kInit, image);
+  for (unsigned reg = 0; reg < 32; reg += 8)
+    h.program.push_back({make(load_whole(64, reg, 10, 8), 64, 0, 0, false, false,
+                              kInit + reg * 64)});
+}
+
+void fill_data(Harness &h) {
+  std::vector<uint8_t> data(kDataBytes);
+  for (auto &byte : data) byte = uint8_t(h.rng.next());
+  h.preload(kData, data);
+  for (auto &byte : data) byte = uint8_t(h.rng.next());
+  h.preload(kHuge, std::vector<uint8_t>(data.begin(), data.begin() + kDataBytes / 2));
+}
+
+// Stores every register, so the final state is compared through memory
+void dump_registers(Harness &h) {
+  for (unsigned reg = 0; reg < 32; reg += 8)
+    h.program.push_back({make(store_whole(reg, 10, 8), 64, 0, 0, false, false,
+                              kScratch + reg * 64)});
+}
+
+// Fills every register without the memory path: vmv.v.x, then eight
+// in-place vslide1down.vx shifts in one random element each
+void init_registers_alu(Harness &h) {
+  for (unsigned reg = 0; reg < 32; reg++) {
+    h.program.push_back({make(opv(0x17, IVX, reg, 0, 10), 64, 0, 8, false, false, h.rng.next())});
+    for (unsigned element = 0; element < 8; element++)
+      h.program.push_back({make(opv(0x0f, MVX, reg, reg, 10), 64, 0, 8, false, false, h.rng.next())});
+  }
+}
+
+// Reads every register through scalar moves: vmv.x.s returns element 0 and
+// an in-place vslidedown by one brings up the next element
+void dump_registers_scalar(Harness &h) {
+  for (unsigned reg = 0; reg < 32; reg++)
+    for (unsigned element = 0; element < 8; element++) {
+      h.program.push_back({make(opv(0x10, MVV, 10, reg, 0x00), 64, 0, 8)});  // vmv.x.s
+      h.program.push_back({make(opv(0x0f, IVI, reg, reg, 1), 64, 0, 8)});    // vslidedown.vi
+    }
+}
+
+bool finish(Harness &h) {
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  if (!h.checker.failed()) h.final_checks();
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Random instruction generators
+// ----------------------------------------------------------------------------
+
+struct Shape {
+  unsigned sew;
+  int      lmul;
+};
+
+Shape random_shape(Rng &rng, bool fp) {
+  for (;;) {
+    unsigned sew  = fp ? (rng.chance(0.5) ? 32u : 64u) : (8u << rng.below(4));
+    int      lmul = int(rng.range(0, 6)) - 3;
+    if (lmul < 0 && sew > (64u >> -lmul)) continue;
+    return {sew, lmul};
+  }
+}
+
+uint64_t random_vl(Rng &rng, const ncv::Vtype &vtype) {
+  unsigned vlmax = ncv::vlmax(vtype);
+  if (rng.chance(0.05)) return 0;
+  if (rng.chance(0.5)) return vlmax;
+  return rng.range(1, vlmax);
+}
+
+uint64_t random_scalar(Rng &rng) {
+  switch (rng.below(4)) {
+    case 0: return rng.below(16);
+    case 1: return uint64_t(-int64_t(rng.below(16)));
+    case 2: return rng.next();
+    default: return 1ull << rng.below(64);
+  }
+}
+
+// Operations of the permute queue: slides, gathers, compress, scalar moves,
+// mask operations and reductions
+bool is_permute(const ncv::Decoded &d) {
+  unsigned f6  = d.funct6;
+  bool     opm = d.funct3 == MVV || d.funct3 == MVX;
+  if (opm) return f6 <= 0x07 || f6 == 0x0e || f6 == 0x0f || f6 == 0x10 || f6 == 0x14 ||
+                  f6 == 0x17 || (f6 >= 0x18 && f6 <= 0x1f);
+  return f6 == 0x0c || f6 == 0x0e || f6 == 0x0f || f6 == 0x30 || f6 == 0x31;
+}
+
+enum class IntMix { All, Alu, Permute };
+
+// Integer, fixed-point, mask and permutation operations the model executes
+ncv::Request random_int(Rng &rng, double illegal_rate, IntMix mix = IntMix::All) {
+  static const unsigned kFunct3[] = {IVV, IVX, IVI, MVV, MVX};
+  for (unsigned attempt = 0;; attempt++) {
+    Shape    shape = random_shape(rng, false);
+    unsigned f3    = kFunct3[rng.below(5)];
+    unsigned f6    = unsigned(rng.below(64));
+    unsigned vd    = unsigned(rng.below(32));
+    unsigned vs2   = unsigned(rng.below(32));
+    unsigned vs1   = unsigned(rng.below(32));
+    bool     vm    = rng.chance(0.6);
+    ncv::Request r = make(opv(f6, f3, vd, vs2, vs1, vm), shape.sew, shape.lmul, 0,
+                          rng.chance(0.5), rng.chance(0.5), random_scalar(rng));
+    r.vl   = random_vl(rng, r.vtype);
+    r.vxrm = unsigned(rng.below(4));
+    if (rng.chance(0.05) && r.vl > 1) r.vstart = rng.below(r.vl);
+    ncv::Decoded d = ncv::decode(r.insn, r.vtype, r.frm);
+    if (!d.modeled && d.legal) continue;
+    if (!d.legal && !rng.chance(illegal_rate)) continue;
+    if (d.legal && mix == IntMix::Alu && is_permute(d)) continue;
+    if (d.legal && mix == IntMix::Permute && !is_permute(d)) continue;
+    if (d.legal && d.requires_vstart0) r.vstart = 0;
+    return r;
+  }
+}
+
+ncv::Request random_fp(Rng &rng) {
+  static const unsigned kOps[] = {0x00, 0x02, 0x03, 0x04, 0x05, 0x06, 0x07, 0x08, 0x09, 0x0a,
+                                  0x0e, 0x0f, 0x10, 0x12, 0x12, 0x12, 0x13, 0x17, 0x18, 0x19,
+                                  0x1b, 0x1c, 0x1d, 0x1f, 0x20, 0x21, 0x24, 0x27, 0x28, 0x29,
+                                  0x2a, 0x2b, 0x2c, 0x2d, 0x2e, 0x2f, 0x30, 0x32, 0x33, 0x34,
+                                  0x36, 0x38, 0x3c, 0x3d, 0x3e, 0x3f};
+  for (;;) {
+    Shape    shape = random_shape(rng, true);
+    unsigned f6    = kOps[rng.below(sizeof(kOps) / sizeof(kOps[0]))];
+    unsigned f3    = rng.chance(0.5) ? FVV : FVF;
+    ncv::Request r = make(opv(f6, f3, unsigned(rng.below(32)), unsigned(rng.below(32)),
+                              unsigned(rng.below(32)), rng.chance(0.7)),
+                          shape.sew, shape.lmul, 0, rng.chance(0.5), rng.chance(0.5));
+    r.vl  = random_vl(rng, r.vtype);
+    r.frm = unsigned(rng.below(5));
+    r.rs1 = rng.chance(0.8) ? (shape.sew == 32 ? (0xffffffff00000000ull | rng.below(1ull << 32))
+                                               : rng.next())
+                            : rng.next();
+    ncv::Decoded d = ncv::decode(r.insn, r.vtype, r.frm);
+    if (d.legal && d.modeled) return r;
+  }
+}
+
+// Loads and stores over the data region. Index registers are masked first
+// so every index stays inside the region.
+void random_memory(Harness &h, std::vector<ProgramEntry> &out, bool allow_store) {
+  Rng &rng = h.rng;
+  for (;;) {
+    Shape    shape = random_shape(rng, false);
+    unsigned eew   = 8u << rng.below(4);
+    bool     is_store = allow_store && rng.chance(0.4);
+    unsigned form  = unsigned(rng.below(10));
+    unsigned reg   = unsigned(rng.below(32));
+    unsigned nf    = rng.chance(0.2) ? unsigned(rng.range(2, 8)) : 1;
+    bool     vm    = rng.chance(0.7);
+    uint64_t base  = (rng.chance(0.25) ? kHuge : kData) + rng.below(kDataBytes / 2);
+    if (rng.chance(0.7)) base &= ~uint64_t(eew / 8 - 1);
+    uint32_t insn  = 0;
+    uint64_t rs2   = 0;
+    Mop      mop   = UNIT;
+    unsigned index_reg = unsigned(rng.below(32));
+    switch (form) {
+      case 0:
+      case 1:
+      case 2: break;
+      case 3:
+        mop = STRIDED;
+        rs2 = uint64_t(int64_t(rng.range(0, 16)) - 8) * (eew / 8) * rng.range(1, 4);
+        break;
+      case 4:
+      case 5: mop = rng.chance(0.5) ? INDEX_ORD : INDEX_UNORD; break;
+      case 6:
+        nf   = 1u << rng.below(4);
+        insn = is_store ? store_whole(reg, 10, nf) : load_whole(eew, reg, 10, nf);
+        break;
+      case 7:
+        nf   = 1;
+        insn = is_store ? store(8, reg, 10, UNIT, kLumopMask) : load(8, reg, 10, UNIT, kLumopMask);
+        break;
+      default:
+        if (!is_store) {
+          nf   = 1;
+          insn = load_ff(eew, reg, 10, vm);
+        }
+        break;
+    }
+    bool indexed = mop == INDEX_ORD || mop == INDEX_UNORD;
+    if (!insn) {
+      unsigned field = indexed ? index_reg : rs2 ? 11 : 0;
+      insn = is_store ? store(eew, reg, 10, mop, mop == STRIDED ? 11 : field, vm, nf)
+                   : load(eew, reg, 10, mop, mop == STRIDED ? 11 : field, vm, nf);
+    }
+    ncv::Request r = make(insn, shape.sew, shape.lmul, 0, rng.chance(0.5), rng.chance(0.5), base, rs2);
+    r.vl = random_vl(rng, r.vtype);
+    if (rng.chance(0.05) && r.vl > 1) r.vstart = rng.below(r.vl);
+    ncv::Decoded d = ncv::decode(r.insn, r.vtype);
+    if (!d.legal) continue;
+    if (indexed) {
+      // vand.vx idx, idx, mask at the index width keeps offsets below 16 KiB
+      unsigned index_eew = d.src2.eew;
+      int      lmul      = d.src2.emul;
+      uint64_t mask      = index_eew == 8 ? 0xff : 0x3ff8;
+      ncv::Request masking = make(opv(0x09, IVX, d.src2.reg, d.src2.reg, 12), index_eew, lmul,
+                                  0, false, false, mask);
+      masking.vl = ncv::vlmax(masking.vtype);
+      out.push_back({masking});
+    }
+    out.push_back({r});
+    return;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+
+bool test_reset_apb(Harness &h) {
+  h.reset(3 + unsigned(h.rng.below(10)), true);
+
+  // An access in the first cycle after reset, or later with +apb_delay=N
+  for (unsigned k = 0; k < h.apb_delay; k++) h.step();
+  bool     slverr = true;
+  uint32_t value  = h.apb_read(NCV_RAS_ID_OFFSET, &slverr);
+  h.checker.expect(!slverr && value == NCV_RAS_ID_VALUE, h.cycle(),
+                   "identification register reads " + std::to_string(value) +
+                       " in the first access after reset");
+
+  // Reset values, a write and read back, an unmapped address
+  value = h.apb_read(NCV_RAS_WDOG_LIMIT_OFFSET, &slverr);
+  h.checker.expect(!slverr && value == NCV_RAS_WDOG_LIMIT_RESET, h.cycle(), "watchdog limit reset value");
+  value = h.apb_read(NCV_RAS_IRQ_STATUS_OFFSET, &slverr);
+  h.checker.expect(!slverr && value == 0, h.cycle(), "interrupt status not clear after reset");
+  for (unsigned cls = 0; cls < NCV_RAS_NUM_CLASSES; cls++) {
+    value = h.apb_read(NCV_RAS_COUNT_OFFSET(cls), &slverr);
+    h.checker.expect(!slverr && value == 0, h.cycle(), "counter not zero after reset");
+  }
+  h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, NCV_RAS_CLASS_MASK, &slverr);
+  h.checker.expect(!slverr, h.cycle(), "interrupt enable write has PSLVERR");
+  value = h.apb_read(NCV_RAS_IRQ_ENABLE_OFFSET, &slverr);
+  h.checker.expect(value == NCV_RAS_CLASS_MASK, h.cycle(), "interrupt enable reads back");
+  h.apb_read(0xffc, &slverr);
+  h.checker.expect(slverr, h.cycle(), "unmapped APB address without PSLVERR");
+  h.apb_write(0xffc, 0, &slverr);
+  h.checker.expect(slverr, h.cycle(), "unmapped APB write without PSLVERR");
+
+  h.checker.expect(h.wait_ready(100), h.cycle(), "dispatch ready within 100 cycles of reset");
+  h.step();
+  return !h.checker.failed();
+}
+
+// A lost read response: the watchdog faults the element precisely, counts
+// the time-out and quarantines the ID until the late response frees it
+bool test_watchdog(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  h.axi.lost_release = 3000;
+  uint64_t lost      = kDataPhys + 0x1000 + 32 * h.rng.below(16);
+  h.phys.lost_blocks.insert(lost);
+  h.program.push_back({make(load(64, 8, 10), 64, 3, 64, true, true, kData + 0x1000)});
+  h.program.push_back({make(opv(0x00, IVV, 16, 8, 24), 64, 3, 64)});
+  dump_registers(h);
+
+  h.reset(8, true);
+  bool slverr = false;
+  for (unsigned k = 0; k < 4; k++) h.step();
+  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, 4, &slverr);
+  h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, 1u << NCV_RAS_CLASS_RD_TIMEOUT, &slverr);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  if (h.checker.failed()) return false;
+
+  uint32_t timeouts    = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_RD_TIMEOUT), &slverr);
+  uint32_t quarantined = h.apb_read(NCV_RAS_QUARANTINED_OFFSET, &slverr);
+  std::printf("read time-outs %u, quarantined IDs %u, interrupt %d\n", timeouts, quarantined,
+              int(h.ras_irq()));
+  h.checker.expect(timeouts >= 1, h.cycle(), "no read time-out counted");
+  h.checker.expect(h.ras_irq(), h.cycle(), "no interrupt for an enabled read time-out");
+
+  // The late response frees the quarantined ID and is counted as late
+  for (unsigned k = 0; k < 4000 && h.reads_outstanding(); k++) h.step();
+  uint32_t late = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_LATE_RSP), &slverr);
+  quarantined   = h.apb_read(NCV_RAS_QUARANTINED_OFFSET, &slverr);
+  h.checker.expect(late >= 1, h.cycle(), "late response not counted");
+  h.checker.expect(quarantined == 0, h.cycle(), "ID still quarantined after its late response");
+  h.apb_write(NCV_RAS_IRQ_STATUS_OFFSET, NCV_RAS_CLASS_MASK, &slverr);
+  h.step();
+  h.checker.expect(!h.ras_irq(), h.cycle(), "interrupt still high after status cleared");
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+bool test_illegal(Harness &h) {
+  standard_map(h);
+  init_registers_alu(h);
+  h.program.push_back({make(0x0c0572d7u, 64, 0, 8)});                   // vsetvli
+  h.program.push_back({make(opv(0x00, FVV, 3, 2, 1), 16, 0, 8)});     // FP at SEW 16
+  h.program.push_back({make(opv(0x00, IVV, 3, 2, 1), 64, 1, 8)});     // misaligned m2
+  h.program.push_back({make(opv(0x00, IVV, 4, 2, 1), 64, 0, 8)});     // legal vadd
+  h.program.push_back({make(opv(0x01, IVV, 3, 2, 1), 64, 0, 8)});     // reserved funct6
+  ncv::Request vill = make(opv(0x00, IVV, 5, 2, 1), 64, 0, 0);
+  vill.vtype.raw    = 1ull << 63;
+  h.program.push_back({vill});
+  ncv::Request reduction = make(opv(0x00, MVV, 6, 8, 1), 32, 0, 8);
+  reduction.vstart       = 2;
+  h.program.push_back({reduction});
+  ncv::Request frm = make(opv(0x00, FVV, 7, 2, 1), 64, 0, 8);
+  frm.frm          = 6;
+  h.program.push_back({frm});
+  h.program.push_back({make(opv(0x30, MVV, 2, 2, 1), 32, 0, 8)});     // widening overlap
+  h.program.push_back({make(load(64, 8, 10), 8, 1, 8)});               // EMUL 16
+  h.program.push_back({make(opv(0x00, IVV, 9, 2, 1), 64, 0, 8)});     // legal vadd
+  dump_registers_scalar(h);
+  return finish(h);
+}
+
+bool test_vadd_single(Harness &h) {
+  standard_map(h);
+  init_registers_alu(h);
+  h.program.push_back({make(opv(0x00, IVV, 3, 2, 1), 64, 0, 8)});
+  dump_registers_scalar(h);
+  return finish(h);
+}
+
+bool test_vle64_single(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  h.program.push_back({make(load(64, 1, 10), 64, 0, 8, false, false, kData)});
+  dump_registers(h);
+  return finish(h);
+}
+
+bool test_copy_m8(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  for (unsigned k = 0; k < 4; k++) {
+    h.program.push_back({make(load(64, 8 * k, 10), 64, 3, 64, false, false, kData + 512 * k)});
+    h.program.push_back({make(store(64, 8 * k, 11), 64, 3, 64, false, false,
+                              kData + 0x4000 + 512 * k)});
+  }
+  dump_registers(h);
+  return finish(h);
+}
+
+bool test_random_int(Harness &h) {
+  standard_map(h);
+  init_registers_alu(h);
+  unsigned count = 300;
+  for (unsigned k = 0; k < count; k++) h.program.push_back({random_int(h.rng, 0.05)});
+  dump_registers_scalar(h);
+  return finish(h);
+}
+
+bool test_random_alu(Harness &h) {
+  standard_map(h);
+  init_registers_alu(h);
+  for (unsigned k = 0; k < 300; k++) h.program.push_back({random_int(h.rng, 0.05, IntMix::Alu)});
+  dump_registers_scalar(h);
+  return finish(h);
+}
+
+bool test_random_perm(Harness &h) {
+  standard_map(h);
+  init_registers_alu(h);
+  for (unsigned k = 0; k < 200; k++) h.program.push_back({random_int(h.rng, 0.05, IntMix::Permute)});
+  dump_registers_scalar(h);
+  return finish(h);
+}
+
+bool test_random_fp(Harness &h) {
+  standard_map(h);
+  init_registers_alu(h);
+  for (unsigned k = 0; k < 300; k++) h.program.push_back({random_fp(h.rng)});
+  dump_registers_scalar(h);
+  return finish(h);
+}
+
+bool test_random_mem(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  h.mmu.flush_rate = 0.002;
+  for (unsigned k = 0; k < 2; k++)
+    h.pages.set_permissions(kData + 4096 * h.rng.below(kDataBytes / 4096), true, false);
+  for (unsigned k = 0; k < 8; k++)
+    h.pages.set_fault(kData + 4096 * h.rng.below(kDataBytes / 4096), 1 + unsigned(h.rng.below(2)));
+  for (unsigned k = 0; k < 150; k++) {
+    if (h.rng.chance(0.3)) h.program.push_back({random_int(h.rng, 0.0)});
+    else random_memory(h, h.program, true);
+  }
+  dump_registers(h);
+  return finish(h);
+}
+
+bool test_random_spec(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  h.host.branch_rate   = 0.15;
+  h.host.kill_all_rate = 0.002;
+  h.wrong_path = [&h]() {
+    std::vector<ProgramEntry> filler;
+    if (h.rng.chance(0.5)) random_memory(h, filler, true);
+    else filler.push_back({random_int(h.rng, 0.05)});
+    return filler.back().request;
+  };
+  for (unsigned k = 0; k < 200; k++) {
+    if (h.rng.chance(0.5)) h.program.push_back({random_int(h.rng, 0.02)});
+    else random_memory(h, h.program, true);
+  }
+  dump_registers(h);
+  return finish(h);
+}
+
+bool test_fault_first(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  uint64_t page = kData + 0x3000;
+  h.pages.set_fault(page, 1);
+  // Fault at a later element trims vl, fault at element 0 traps
+  h.program.push_back({make(load_ff(64, 8, 10), 64, 3, 64, true, true, page - 8 * 20)});
+  h.program.push_back({make(load_ff(32, 16, 10), 32, 3, 128, false, false, page)});
+  h.program.push_back({make(load(64, 24, 10), 64, 3, 64, true, true, page - 8 * 5)});
+  dump_registers(h);
+  return finish(h);
+}
+
+bool test_axi_errors(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  for (unsigned k = 0; k < 4; k++) {
+    uint64_t paddr = kDataPhys + 32 * h.rng.below(4096 / 32);
+    h.phys.read_error_blocks[paddr] = h.rng.chance(0.5) ? 2 : 3;
+  }
+  for (unsigned k = 0; k < 8; k++)
+    h.program.push_back({make(load(64, 8 * (k % 4), 10), 64, 3, 64, false, false, kData + 512 * k)});
+  dump_registers(h);
+  return finish(h);
+}
+
+// Resets in mid-traffic: unit and interconnect together with reads in
+// flight, then the unit alone once memory is idle. Each reset is followed by
+// an APB access in its first cycle and a checked run.
+bool test_reset_traffic(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  for (unsigned k = 0; k < 40; k++) random_memory(h, h.program, false);
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  unsigned stop = unsigned(h.rng.range(50, 400));
+  for (unsigned k = 0; k < stop; k++) h.step();
+  std::printf("reset after %u cycles with %u reads outstanding\n", stop, h.reads_outstanding());
+
+  for (unsigned round = 0; round < 3; round++) {
+    bool with_axi = round == 0;
+    if (round == 2) h.reset_axi_only(4);
+    else h.reset(4, with_axi);
+    bool slverr = true;
+    h.apb_read(0x000, &slverr);
+    h.checker.expect(!slverr, h.cycle(), "APB read in the first cycle after reset");
+    h.new_program();
+    init_registers(h);
+    for (unsigned k = 0; k < 20; k++) random_memory(h, h.program, true);
+    dump_registers(h);
+    h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+    h.run_until_done();
+    if (h.checker.failed()) break;
+    h.final_checks();
+    if (h.checker.failed()) break;
+  }
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Target tests
+// ----------------------------------------------------------------------------
+
+void bandwidth_setup(Harness &h) {
+  h.axi.fixed              = true;
+  h.host.dispatch_gap      = 0.0;
+  h.host.cmpl_ready        = 1.0;
+  h.host.commit_same_cycle = 1.0;
+  h.host.commit_max_delay  = 1;
+  h.mmu.req_ready          = 1.0;
+  h.mmu.min_latency        = 1;
+  h.mmu.max_latency        = 1;
+  h.pages.map(kStream, kStream, 2 << 20, PAGE_2M);
+  h.pages.map(kScratch, kScratch, 8192, PAGE_4K);
+}
+
+bool test_bw_vle64(Harness &h) {
+  bandwidth_setup(h);
+  std::vector<uint8_t> data(16384);
+  for (auto &byte : data) byte = uint8_t(h.rng.next());
+  h.preload(kStream, data);
+  for (unsigned k = 0; k < 32; k++)
+    h.program.push_back({make(load(64, 8 * (k % 4), 10), 64, 3, 64, false, false, kStream + 512 * k)});
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  uint64_t window = h.cmpl_cycles.size() == 32 ? h.cmpl_cycles[31] - h.dispatch_cycles[0] + 1 : 0;
+  double   rate   = window ? 16384.0 / double(window) / 32.0 : 0.0;
+  std::printf("TARGET vle64 LMUL 8 over 16 KiB: %llu cycles, %.1f%% of 32 B/cycle (target >= 90%%)\n",
+              (unsigned long long)window, 100.0 * rate);
+  std::printf("       window ends at the last completion, which follows the last VRF write\n");
+  dump_registers(h);
+  h.run_until_done();
+  if (!h.checker.failed()) h.final_checks();
+  h.checker.expect(rate >= 0.9, h.cycle(), "vle64 bandwidth below 90%");
+  return !h.checker.failed();
+}
+
+bool test_bw_vse64(Harness &h) {
+  bandwidth_setup(h);
+  for (unsigned k = 0; k < 32; k++)
+    h.program.push_back({make(store(64, 8 * (k % 4), 10), 64, 3, 64, false, false, kStream + 512 * k)});
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  h.final_checks();
+  uint64_t window = h.last_w_cycle - h.dispatch_cycles[0] + 1;
+  double   rate   = 16384.0 / double(window) / 32.0;
+  std::printf("TARGET vse64 LMUL 8 over 16 KiB: %llu cycles, %.1f%% of 32 B/cycle (target >= 90%%)\n",
+              (unsigned long long)window, 100.0 * rate);
+  h.checker.expect(rate >= 0.9, h.cycle(), "vse64 bandwidth below 90%");
+  return !h.checker.failed();
+}
+
+// Kill to issue, measured at the ports as the extra completion latency of
+// the first correct-path vadd after a kill, over an idle baseline, plus the
+// three stages from dispatch to select
+bool test_kill_latency(Harness &h) {
+  h.axi.min_latency   = 400;
+  h.axi.max_latency   = 400;
+  h.axi.ar_ready      = 1.0;
+  h.host.dispatch_gap = 0.0;
+  h.host.cmpl_ready   = 1.0;
+  h.mmu.req_ready     = 1.0;
+  h.mmu.max_latency   = 1;
+  h.pages.map(kStream, kStream, 2 << 20, PAGE_2M);
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+
+  // Baseline: one vadd on an idle unit
+  h.program.push_back({make(opv(0x00, IVI, 1, 2, 1), 64, 0, 8)});
+  h.run_until_done();
+  uint64_t baseline = h.cmpl_cycles.empty() ? 0 : h.cmpl_cycles[0] - h.dispatch_cycles[0];
+
+  // Wrong path: strided loads with one element per 64-byte step, so every
+  // element is its own read and 48 reads are soon outstanding
+  unsigned wrong = 0;
+  h.wrong_path = [&wrong]() {
+    ncv::Request r = make(load(64, 8 + 8 * (wrong % 3), 10, STRIDED, 11), 64, 3, 16, false, false,
+                          kStream + 0x10000 * wrong, 64);
+    wrong++;
+    return r;
+  };
+  h.program.push_back({make(opv(0x00, IVI, 3, 2, 1), 64, 0, 8)});
+  h.open_branch(2, true, 4);
+  uint64_t wait_start = h.cycle();
+  while (h.reads_outstanding() < 48 && h.cycle() - wait_start < 3000) h.step();
+  unsigned outstanding = h.reads_outstanding();
+
+  // Kill tag 2; the correct-path vadd is dispatched in the kill cycle
+  h.fire_branch_events();
+  h.run_until_done();
+  uint64_t after_kill = h.cmpl_cycles.size() > 1 ? h.cmpl_cycles[1] - h.last_kill_cycle : 0;
+  int64_t  issue      = 3 + int64_t(after_kill) - int64_t(baseline);
+  std::printf("TARGET kill to issue with %u reads outstanding: %lld cycles (target <= 6)\n",
+              outstanding, (long long)issue);
+  std::printf("       kill to completion %llu cycles, idle dispatch to completion %llu cycles\n",
+              (unsigned long long)after_kill, (unsigned long long)baseline);
+  h.checker.expect(outstanding >= 48, h.cycle(), "fewer than 48 reads outstanding at the kill");
+  h.checker.expect(after_kill > 0 && issue <= 6, h.cycle(), "kill to issue above 6 cycles");
+  return !h.checker.failed();
+}
+
+// vl = 0 and vstart >= vl: nothing written, no memory access, scalars
+// still returned. The loads and stores point at an unmapped page, so any
+// access would trap.
+bool test_vl_zero_vstart(Harness &h) {
+  standard_map(h);
+  init_registers_alu(h);
+  const uint64_t unmapped = 0x50000000ull;
+  h.program.push_back({make(opv(0x00, IVV, 3, 2, 1), 64, 0, 0)});
+  h.program.push_back({make(opv(0x10, MVV, 5, 4, 0x00), 32, 0, 0)});   // vmv.x.s
+  h.program.push_back({make(opv(0x10, MVV, 5, 4, 0x10), 32, 0, 0)});   // vcpop.m
+  h.program.push_back({make(opv(0x10, MVV, 5, 4, 0x11), 32, 0, 0)});   // vfirst.m
+  h.program.push_back({make(opv(0x10, FVV, 5, 6, 0x00), 64, 0, 0)});   // vfmv.f.s
+  h.program.push_back({make(opv(0x10, MVX, 7, 0, 0), 16, 0, 0, false, false, 0x1234)});
+  h.program.push_back({make(load(64, 8, 10), 64, 3, 0, true, true, unmapped)});
+  h.program.push_back({make(store(64, 8, 10), 64, 3, 0, true, true, unmapped)});
+  ncv::Request past = make(opv(0x00, IVI, 9, 10, 1), 32, 0, 5, true, true);
+  past.vstart       = 5;
+  h.program.push_back({past});
+  ncv::Request load_past = make(load(64, 16, 10), 64, 0, 4, true, true, unmapped);
+  load_past.vstart       = 7;
+  h.program.push_back({load_past});
+  ncv::Request prestart = make(opv(0x00, IVI, 11, 12, 1), 8, 0, 40, true, true);
+  prestart.vstart       = 3;
+  h.program.push_back({prestart});
+  ncv::Request mask_past = make(opv(0x19, MVV, 13, 14, 15), 8, 0, 10);  // vmand
+  mask_past.vstart       = 12;
+  h.program.push_back({mask_past});
+  dump_registers_scalar(h);
+  return finish(h);
+}
+
+// Every tail and mask policy at LMUL 8, and indexed accesses whose index
+// EMUL is fractional
+bool test_policy_lmul8(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  for (unsigned k = 0; k < 60; k++) {
+    bool vta = k & 1;
+    bool vma = k & 2;
+    if (k % 3 == 0) {
+      unsigned     sew = 8u << h.rng.below(4);
+      ncv::Request r   = make(opv(0x00, IVV, 8 * unsigned(h.rng.range(1, 3)), 0, 8, false), sew, 3,
+                              0, vta, vma);
+      r.insn = opv(h.rng.chance(0.5) ? 0x00 : 0x25, IVV, 16, 24, 8, false);
+      r.vl   = h.rng.range(0, ncv::vlmax(r.vtype));
+      h.program.push_back({r});
+    } else {
+      // SEW 64 at LMUL 1 with 8-, 16- or 32-bit indices: index EMUL 1/8 to 1/2
+      unsigned index_eew = 8u << h.rng.below(3);
+      unsigned data_reg  = 8 + 2 * unsigned(h.rng.below(4));
+      unsigned index_reg = 20 + unsigned(h.rng.below(4));
+      uint64_t mask      = index_eew == 8 ? 0xf8 : 0x3ff8;
+      ncv::Request masking = make(opv(0x09, IVX, index_reg, index_reg, 12), index_eew, 0, 0, false,
+                                  false, mask);
+      masking.vl = ncv::vlmax(masking.vtype);
+      h.program.push_back({masking});
+      bool         is_store = h.rng.chance(0.4);
+      Mop          mop      = h.rng.chance(0.5) ? INDEX_ORD : INDEX_UNORD;
+      uint32_t     insn     = is_store ? store(index_eew, data_reg, 10, INDEX_ORD, index_reg, false)
+                                       : load(index_eew, data_reg, 10, mop, index_reg, false);
+      ncv::Request r = make(insn, 64, 0, 0, vta, vma, kData + 0x8000 + 64 * h.rng.below(8));
+      r.vl = h.rng.range(0, 8);
+      h.program.push_back({r});
+    }
+  }
+  dump_registers(h);
+  return finish(h);
+}
+
+// Ordered scatter with repeated addresses: the last element wins and every
+// write reaches memory in element order
+bool test_scatter_repeat(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  std::vector<uint8_t> index(64 * 8);
+  for (unsigned k = 0; k < 64; k++) {
+    uint64_t offset = 8 * h.rng.below(6);
+    for (unsigned b = 0; b < 8; b++) index[8 * k + b] = uint8_t(offset >> (8 * b));
+  }
+  h.preload(kData + 0xc000, index);
+  h.program.push_back({make(load(64, 16, 10), 64, 3, 64, false, false, kData + 0xc000)});
+  h.program.push_back({make(store(64, 8, 10, INDEX_ORD, 16), 64, 3, 64, false, false, kData + 0x100)});
+  h.program.push_back({make(store(32, 24, 10, INDEX_ORD, 16, false), 32, 2, 40, false, false,
+                            kData + 0x200)});
+  h.program.push_back({make(load(64, 0, 10), 64, 0, 8, false, false, kData + 0x100)});
+  dump_registers(h);
+  return finish(h);
+}
+
+// A kill while a gather is half returned, then the same region is read on
+// the correct path
+bool test_kill_gather(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  h.axi.min_latency = 30;
+  h.axi.max_latency = 200;
+  std::vector<uint8_t> index(64 * 8);
+  for (unsigned k = 0; k < 64; k++) {
+    uint64_t offset = 8 * h.rng.below(2048);
+    for (unsigned b = 0; b < 8; b++) index[8 * k + b] = uint8_t(offset >> (8 * b));
+  }
+  h.preload(kData + 0x4000, index);
+  h.program.push_back({make(load(64, 16, 10), 64, 3, 64, false, false, kData + 0x4000)});
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  if (h.checker.failed()) return false;
+
+  h.wrong_path = []() {
+    return make(load(64, 24, 10, INDEX_UNORD, 16), 64, 3, 64, false, false, kData);
+  };
+  size_t resume = h.program.size();
+  h.program.push_back({make(load(64, 8, 10, INDEX_UNORD, 16), 64, 3, 64, false, false, kData)});
+  h.program.push_back({make(opv(0x00, IVV, 0, 8, 16), 64, 3, 64)});
+  h.open_branch(1, true, 1);
+  uint64_t beats_before = h.r_beats;
+  uint64_t start        = h.cycle();
+  while (h.r_beats - beats_before < 24 && h.cycle() - start < 5000) h.step();
+  h.checker.expect(h.r_beats - beats_before >= 24, h.cycle(), "gather never half returned");
+  std::printf("kill after %llu of 64 gather beats\n", (unsigned long long)(h.r_beats - beats_before));
+  h.fire_branch_events();
+  (void)resume;
+  dump_registers(h);
+  h.run_until_done();
+  if (!h.checker.failed()) h.final_checks();
+  return !h.checker.failed();
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Registry
+// ----------------------------------------------------------------------------
+
+const std::map<std::string, TestFunction> &tests() {
+  static const std::map<std::string, TestFunction> registry = {
+      {"reset_apb", test_reset_apb},
+      {"illegal", test_illegal},
+      {"vadd_single", test_vadd_single},
+      {"vle64_single", test_vle64_single},
+      {"copy_m8", test_copy_m8},
+      {"random_int", test_random_int},
+      {"random_fp", test_random_fp},
+      {"random_alu", test_random_alu},
+      {"random_perm", test_random_perm},
+      {"random_mem", test_random_mem},
+      {"random_spec", test_random_spec},
+      {"fault_first", test_fault_first},
+      {"axi_errors", test_axi_errors},
+      {"reset_traffic", test_reset_traffic},
+      {"bw_vle64", test_bw_vle64},
+      {"bw_vse64", test_bw_vse64},
+      {"kill_latency", test_kill_latency},
+      {"vl_zero_vstart", test_vl_zero_vstart},
+      {"policy_lmul8", test_policy_lmul8},
+      {"scatter_repeat", test_scatter_repeat},
+      {"kill_gather", test_kill_gather},
+      {"watchdog", test_watchdog},
+  };
+  return registry;
+}
+
+}  // namespace tb

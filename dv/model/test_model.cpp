@@ -1,0 +1,549 @@
+// ============================================================================
+// test_model.cpp
+// Hand-computed checks of the reference model
+// ============================================================================
+
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "ncv_encode.h"
+#include "ncv_fp.h"
+#include "ncv_memory.h"
+#include "ncv_model.h"
+
+using namespace ncv;
+using namespace ncv::enc;
+
+namespace {
+
+int g_checks   = 0;
+int g_failures = 0;
+
+void check(bool condition, const std::string &what) {
+  g_checks++;
+  if (!condition) {
+    g_failures++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+void check_eq(uint64_t seen, uint64_t expected, const std::string &what) {
+  g_checks++;
+  if (seen != expected) {
+    g_failures++;
+    std::printf("FAIL %s: expected 0x%llx, seen 0x%llx\n", what.c_str(),
+                (unsigned long long)expected, (unsigned long long)seen);
+  }
+}
+
+Request request(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
+                bool vma = false) {
+  Request r;
+  r.insn  = insn;
+  r.vtype = Vtype::make(sew, lmul, vta, vma);
+  r.vl    = vl;
+  return r;
+}
+
+void fill(Model &m, unsigned reg, unsigned sew, unsigned count, uint64_t base, uint64_t step) {
+  for (unsigned i = 0; i < count; i++) m.set_element(reg + (i * sew / 8) / kVlenb, sew,
+                                                     i % (kVlen / sew), base + i * step);
+}
+
+bool illegal(const Request &r) {
+  Model        m;
+  SparseMemory mem;
+  Completion   c = m.execute(r, mem);
+  return c.exception && c.cause == CAUSE_ILLEGAL_INSN;
+}
+
+// ----------------------------------------------------------------------------
+// Integer and fixed point
+// ----------------------------------------------------------------------------
+
+void test_integer() {
+  SparseMemory mem;
+  {
+    Model m;
+    fill(m, 1, 64, 8, 0, 1);
+    fill(m, 2, 64, 8, 100, 1);
+    Completion c = m.execute(request(opv(0x00, IVV, 3, 2, 1), 64, 0, 8), mem);
+    check(!c.exception, "vadd.vv completes");
+    for (unsigned i = 0; i < 8; i++) check_eq(m.element(3, 64, i), 100 + 2 * i, "vadd.vv e64");
+  }
+  {
+    // Tail agnostic written as ones, element 0 to 2 get x + -3
+    Model m;
+    fill(m, 4, 8, 64, 10, 1);
+    m.execute(request(opv(0x00, IVI, 5, 4, 0x1d), 8, 0, 3, true), mem);
+    check_eq(m.element(5, 8, 0), 7, "vadd.vi simm -3");
+    check_eq(m.element(5, 8, 2), 9, "vadd.vi element 2");
+    check_eq(m.element(5, 8, 3), 0xff, "vadd.vi tail agnostic");
+    check_eq(m.element(5, 8, 63), 0xff, "vadd.vi last tail");
+  }
+  {
+    // Tail undisturbed and prestart undisturbed
+    Model m;
+    fill(m, 4, 8, 64, 10, 1);
+    fill(m, 5, 8, 64, 0x55, 0);
+    Request r = request(opv(0x00, IVI, 5, 4, 1), 8, 0, 6);
+    r.vstart  = 2;
+    Completion c = m.execute(r, mem);
+    check_eq(c.vstart, 0, "completion vstart");
+    check_eq(m.element(5, 8, 1), 0x55, "prestart undisturbed");
+    check_eq(m.element(5, 8, 2), 13, "first body element");
+    check_eq(m.element(5, 8, 6), 0x55, "tail undisturbed");
+  }
+  {
+    Model m;
+    m.set_element(1, 8, 0, 250);
+    m.set_element(2, 8, 0, 10);
+    Completion c = m.execute(request(opv(0x20, IVV, 3, 1, 2), 8, 0, 1), mem);
+    check_eq(m.element(3, 8, 0), 255, "vsaddu saturates");
+    check(c.vxsat, "vsaddu sets vxsat");
+  }
+  {
+    Model m;
+    m.set_element(1, 8, 0, 0x80);
+    m.set_element(2, 8, 0, 0x80);
+    m.set_element(1, 8, 1, 0x40);
+    m.set_element(2, 8, 1, 0x40);
+    Completion c = m.execute(request(opv(0x27, IVV, 3, 1, 2), 8, 0, 2), mem);
+    check_eq(m.element(3, 8, 0), 0x7f, "vsmul -1 x -1 saturates");
+    check_eq(m.element(3, 8, 1), 0x20, "vsmul 0.5 x 0.5");
+    check(c.vxsat, "vsmul sets vxsat");
+  }
+  {
+    // 0x105 >> 4 rounds down under rnu, 0x108 >> 4 rounds up
+    Model m;
+    m.set_element(2, 16, 0, 0x105);
+    m.set_element(2, 16, 1, 0x108);
+    m.set_element(2, 16, 2, 0x1234);
+    Request r   = request(opv(0x2e, IVI, 4, 2, 4), 8, 0, 3);
+    r.vxrm      = 0;
+    Completion c = m.execute(r, mem);
+    check_eq(m.element(4, 8, 0), 0x10, "vnclipu rnu down");
+    check_eq(m.element(4, 8, 1), 0x11, "vnclipu rnu up");
+    check_eq(m.element(4, 8, 2), 0xff, "vnclipu saturates");
+    check(c.vxsat, "vnclipu sets vxsat");
+  }
+  {
+    // (3 + 4) / 2 = 3.5 rounds to 4 under rne and 3 under rdn
+    Model m;
+    m.set_element(1, 32, 0, 3);
+    m.set_element(2, 32, 0, 4);
+    Request r = request(opv(0x09, MVV, 3, 1, 2), 32, 0, 1);
+    r.vxrm    = 1;
+    m.execute(r, mem);
+    check_eq(m.element(3, 32, 0), 4, "vaadd rne");
+    r.vxrm = 2;
+    m.execute(r, mem);
+    check_eq(m.element(3, 32, 0), 3, "vaadd rdn");
+    r.vxrm = 3;
+    m.execute(r, mem);
+    check_eq(m.element(3, 32, 0), 3, "vaadd rod");
+  }
+  {
+    // Masked vadd with mask undisturbed and agnostic
+    Model m;
+    m.set_element(0, 8, 0, 0x05);
+    fill(m, 2, 16, 4, 1, 1);
+    fill(m, 3, 16, 32, 0x7777, 0);
+    m.execute(request(opv(0x00, IVX, 3, 2, 5, false), 16, 0, 4), mem);
+    check_eq(m.element(3, 16, 0), 1, "masked active 0");
+    check_eq(m.element(3, 16, 1), 0x7777, "masked inactive undisturbed");
+    check_eq(m.element(3, 16, 2), 3, "masked active 2");
+    m.execute(request(opv(0x00, IVX, 3, 2, 5, false), 16, 0, 4, false, true), mem);
+    check_eq(m.element(3, 16, 1), 0xffff, "masked inactive agnostic");
+  }
+  {
+    Model m;
+    fill(m, 8, 32, 16, 1, 1);
+    m.set_element(1, 32, 0, 1000);
+    m.set_element(0, 8, 0, 0xff);
+    m.set_element(0, 8, 1, 0x00);
+    m.execute(request(opv(0x00, MVV, 2, 8, 1, false), 32, 0, 16), mem);
+    check_eq(m.element(2, 32, 0), 1000 + 36, "vredsum masked");
+  }
+  {
+    Model m;
+    fill(m, 8, 64, 8, 1, 1);
+    Request r = request(opv(0x0e, IVX, 16, 8, 5), 64, 0, 8);
+    r.rs1     = 3;
+    fill(m, 16, 64, 8, 0xaa, 0);
+    m.execute(r, mem);
+    check_eq(m.element(16, 64, 2), 0xaa, "vslideup below offset");
+    check_eq(m.element(16, 64, 3), 1, "vslideup element 3");
+    check_eq(m.element(16, 64, 7), 5, "vslideup element 7");
+    r.insn = opv(0x0f, IVX, 17, 8, 5);
+    m.execute(r, mem);
+    check_eq(m.element(17, 64, 0), 4, "vslidedown element 0");
+    check_eq(m.element(17, 64, 4), 8, "vslidedown element 4");
+    check_eq(m.element(17, 64, 5), 0, "vslidedown past vlmax");
+  }
+  {
+    Model m;
+    m.set_element(4, 32, 0, 0x80000001);
+    Request r    = request(opv(0x10, MVV, 1, 4, 0), 32, 0, 0);
+    Completion c = m.execute(r, mem);
+    check(c.has_scalar, "vmv.x.s returns a scalar at vl 0");
+    check_eq(c.scalar, 0xffffffff80000001ull, "vmv.x.s sign-extends");
+    c = m.execute(request(opv(0x10, MVV, 1, 4, 0x10), 32, 0, 0), mem);
+    check_eq(c.scalar, 0, "vcpop.m at vl 0");
+    c = m.execute(request(opv(0x10, MVV, 1, 4, 0x11), 32, 0, 0), mem);
+    check_eq(c.scalar, ~0ull, "vfirst.m at vl 0");
+    m.set_element(5, 8, 0, 0x28);
+    c = m.execute(request(opv(0x10, MVV, 1, 5, 0x11), 32, 0, 8), mem);
+    check_eq(c.scalar, 3, "vfirst.m");
+    c = m.execute(request(opv(0x10, MVV, 1, 5, 0x10), 32, 0, 8), mem);
+    check_eq(c.scalar, 2, "vcpop.m");
+    fill(m, 6, 32, 16, 9, 0);
+    m.execute(request(opv(0x00, IVI, 6, 4, 1), 32, 0, 0), mem);
+    check_eq(m.element(6, 32, 0), 9, "vl 0 writes nothing");
+  }
+  {
+    Model m;
+    m.set_element(2, 32, 0, 0xfffffff0);
+    m.set_element(1, 32, 0, 0x10);
+    m.execute(request(opv(0x3b, MVV, 4, 2, 1), 32, 0, 1), mem);
+    check_eq(m.element(4, 64, 0), uint64_t(-0x100), "vwmul signed");
+    m.execute(request(opv(0x38, MVV, 4, 2, 1), 32, 0, 1), mem);
+    check_eq(m.element(4, 64, 0), 0xfffffff00ull, "vwmulu");
+  }
+  {
+    Model m;
+    m.set_element(2, 32, 0, 7);
+    m.set_element(1, 32, 0, 0);
+    m.set_element(2, 32, 1, 0x80000000);
+    m.set_element(1, 32, 1, 0xffffffff);
+    m.execute(request(opv(0x21, MVV, 3, 2, 1), 32, 0, 2), mem);
+    check_eq(m.element(3, 32, 0), 0xffffffff, "vdiv by zero");
+    check_eq(m.element(3, 32, 1), 0x80000000, "vdiv overflow");
+    m.execute(request(opv(0x23, MVV, 3, 2, 1), 32, 0, 2), mem);
+    check_eq(m.element(3, 32, 0), 7, "vrem by zero");
+    check_eq(m.element(3, 32, 1), 0, "vrem overflow");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Legality
+// ----------------------------------------------------------------------------
+
+void test_illegal() {
+  Request r = request(opv(0x00, IVV, 3, 2, 1), 64, 0, 8);
+  check(!illegal(r), "plain vadd is legal");
+  r.vtype.raw = 1ull << 63;
+  check(illegal(r), "vill");
+  check(illegal(request(opv(0x00, IVV, 3, 2, 1), 64, 1, 8)), "misaligned vd at m2");
+  check(illegal(request(opv(0x00, IVV, 2, 3, 1), 64, 1, 8)), "misaligned vs2 at m2");
+  r           = request(opv(0x00, IVV, 3, 2, 1), 64, 0, 8);
+  r.vtype.raw = 0x04 | (3 << 3);
+  check(illegal(r), "reserved vlmul");
+  check(illegal(request(opv(0x00, IVV, 3, 2, 1), 64, -1, 4)), "SEW 64 at mf2");
+  check(illegal(request(0x00007057u | (1u << 7), 64, 0, 8)), "vsetvli is illegal here");
+  check(illegal(request(opv(0x00, IVV, 0, 2, 1, false), 64, 0, 8)), "masked vd = v0");
+  check(!illegal(request(opv(0x18, IVV, 0, 2, 1, false), 64, 0, 8)), "masked compare into v0");
+  check(illegal(request(opv(0x30, MVV, 2, 2, 1), 32, 0, 8)), "widening vs2 in low half");
+  check(illegal(request(opv(0x30, MVV, 2, 4, 2), 32, 0, 8)), "widening vs1 in low half");
+  check(!illegal(request(opv(0x30, MVV, 2, 3, 4), 32, 0, 8)), "widening vs2 in high half");
+  check(illegal(request(opv(0x30, MVV, 2, 4, 6), 64, 0, 8)), "widening at SEW 64");
+  check(illegal(request(opv(0x2c, IVI, 3, 2, 0), 32, 0, 8)), "narrowing vd above source base");
+  check(!illegal(request(opv(0x2c, IVI, 2, 2, 0), 32, 0, 8)), "narrowing vd at source base");
+  check(illegal(request(opv(0x0c, IVV, 2, 2, 4), 32, 0, 8)), "vrgather vd = vs2");
+  check(illegal(request(opv(0x0e, IVX, 2, 2, 4), 32, 0, 8)), "vslideup vd = vs2");
+  check(!illegal(request(opv(0x0f, IVX, 2, 2, 4), 32, 0, 8)), "vslidedown vd = vs2");
+  check(illegal(request(opv(0x17, MVV, 2, 2, 1), 32, 0, 8)), "vcompress vd = vs2");
+  check(illegal(request(opv(0x17, MVV, 2, 4, 1, false), 32, 0, 8)), "masked vcompress");
+  r        = request(opv(0x00, MVV, 2, 4, 1), 32, 0, 8);
+  r.vstart = 1;
+  check(illegal(r), "reduction with vstart 1");
+  check(illegal(request(opv(0x00, FVV, 3, 2, 1), 16, 0, 8)), "FP at SEW 16");
+  r     = request(opv(0x00, FVV, 3, 2, 1), 64, 0, 8);
+  r.frm = 5;
+  check(illegal(r), "reserved frm");
+  r.insn = opv(0x10, FVV, 3, 2, 0);
+  check(!illegal(r), "vfmv.f.s ignores frm");
+  check(illegal(request(opv(0x30, FVV, 4, 2, 1), 64, 0, 8)), "FP widening at SEW 64");
+  check(illegal(request(load(64, 8, 10), 8, 1, 8)), "vle64 at e8 m2, EMUL 16");
+  check(!illegal(request(load(64, 8, 10), 8, 0, 8)), "vle64 at e8 m1, EMUL 8");
+  check(illegal(request(load(32, 8, 10, UNIT, 0, true, 3), 32, 2, 8)), "segment nf 3 at m4");
+  check(illegal(request(load(32, 30, 10, UNIT, 0, true, 3), 32, 0, 8)), "segment past v31");
+  check(illegal(request(load(64, 0, 10, UNIT, 0, false), 64, 0, 8)), "masked load into v0");
+  check(illegal(request(load(64, 1, 10, UNIT, 0x01), 64, 0, 8)), "reserved lumop");
+  check(illegal(request(store(64, 1, 10, UNIT, kLumopFirst), 64, 0, 8)), "store fault-only-first");
+  check(illegal(request(load_whole(64, 2, 10, 3), 64, 0, 8)), "whole-register count 3");
+  check(illegal(request(load_whole(64, 2, 10, 4), 64, 0, 8)), "whole-register vd misaligned");
+  r           = request(load_whole(64, 4, 10, 4), 64, 0, 8);
+  r.vtype.raw = 1ull << 63;
+  check(!illegal(r), "whole-register load with vill");
+  check(illegal(request(load(64, 8, 10, INDEX_UNORD, 8, true, 2), 64, 0, 8)),
+        "indexed segment overlaps index");
+  check(illegal(request(opv(0x14, MVV, 2, 2, 0x01), 8, 0, 8)), "vmsbf vd = vs2");
+  check(illegal(request(opv(0x14, MVV, 0, 2, 0x01, false), 8, 0, 8)), "masked vmsbf into v0");
+  check(illegal(request(opv(0x12, MVV, 2, 4, 0x02), 16, 0, 8)), "vzext.vf8 at SEW 16");
+  check(illegal(request(opv(0x10, IVV, 2, 4, 1), 32, 0, 8)), "vadc with vm=1");
+  check(illegal(request(opv(0x10, IVV, 0, 4, 1, false), 32, 0, 8)), "vadc into v0");
+  check(!illegal(request(opv(0x11, IVV, 0, 4, 1, false), 32, 0, 8)), "vmadc into v0");
+  check(illegal(request(opv(0x27, IVI, 2, 4, 2), 32, 0, 8)), "vmv3r reserved");
+  check(illegal(request(opv(0x01, IVV, 2, 4, 2), 32, 0, 8)), "reserved funct6");
+}
+
+// ----------------------------------------------------------------------------
+// Loads and stores
+// ----------------------------------------------------------------------------
+
+void test_memory() {
+  const uint64_t base = 0x10000;
+  {
+    Model        m;
+    SparseMemory mem;
+    for (unsigned i = 0; i < 64; i++) mem.write(base + 8 * i, 8, 0x1000 + i);
+    Request r = request(load(64, 8, 10), 64, 3, 64);
+    r.rs1     = base;
+    Completion c = m.execute(r, mem);
+    check(!c.exception, "vle64 m8 completes");
+    check_eq(m.element(8, 64, 0), 0x1000, "vle64 element 0");
+    check_eq(m.element(8, 64, 63), 0x1000 + 63, "vle64 element 63");
+    r.insn = store(64, 8, 11);
+    r.rs1  = base + 0x1000;
+    m.execute(r, mem);
+    check_eq(mem.read(base + 0x1000 + 8 * 40, 8), 0x1000 + 40, "vse64 element 40");
+  }
+  {
+    // Fault on the second page: elements 0 to 3 load, 4 onward keep old values
+    Model        m;
+    SparseMemory mem;
+    const uint64_t start = 0x20000 - 32;
+    for (unsigned i = 0; i < 8; i++) mem.write(start + 8 * i, 8, 0x500 + i);
+    mem.fault_page(0x20000, CAUSE_LOAD_PAGE_FAULT, CAUSE_STORE_PAGE_FAULT);
+    fill(m, 8, 64, 8, 0xdead, 0);
+    Request r = request(load(64, 8, 10), 64, 0, 8, true, true);
+    r.rs1     = start;
+    Completion c = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_LOAD_PAGE_FAULT, "vle64 page fault");
+    check_eq(c.vstart, 4, "vle64 fault vstart");
+    check_eq(m.element(8, 64, 3), 0x503, "loaded below the fault");
+    check_eq(m.element(8, 64, 4), 0xdead, "old value at the fault");
+
+    fill(m, 9, 64, 8, 0xbeef, 0);
+    r.insn = load_ff(64, 9, 10);
+    c      = m.execute(r, mem);
+    check(!c.exception && c.vl_trimmed, "vle64ff trims");
+    check_eq(c.vl, 4, "vle64ff new vl");
+    check_eq(m.element(9, 64, 4), 0xbeef, "vle64ff keeps old past new vl");
+
+    r.rs1 = 0x20000;
+    c     = m.execute(r, mem);
+    check(c.exception && c.vstart == 0, "vle64ff traps on element 0");
+
+    // Restart from vstart completes once the page is mapped
+    mem.clear_faults();
+    mem.write(0x20000, 8, 0x504);
+    r.insn   = load(64, 8, 10);
+    r.rs1    = start;
+    r.vstart = 4;
+    c        = m.execute(r, mem);
+    check(!c.exception, "restart from vstart");
+    check_eq(m.element(8, 64, 4), 0x504, "restart loads element 4");
+    check_eq(m.element(8, 64, 0), 0x500, "restart keeps element 0");
+  }
+  {
+    // Store faulting at element 2 writes elements 0 and 1 only
+    Model        m;
+    SparseMemory mem;
+    fill(m, 4, 32, 16, 0x11, 0x11);
+    mem.fault_page(0x30000, 0, CAUSE_STORE_ACCESS);
+    Request r = request(store(32, 4, 10, STRIDED, 11), 32, 0, 4);
+    r.rs1     = 0x30000 - 2 * 0x800;
+    r.rs2     = 0x800;
+    Completion c = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_STORE_ACCESS && c.vstart == 2, "strided store fault");
+    check_eq(mem.read(r.rs1 + 0x800, 4), 0x22, "element 1 stored");
+    check_eq(mem.read(0x30000, 4), 0, "element 2 not stored");
+  }
+  {
+    // Indexed load with 16-bit indices and segment load of two fields
+    Model        m;
+    SparseMemory mem;
+    for (unsigned i = 0; i < 16; i++) mem.write(base + 4 * i, 4, 0x100 + i);
+    m.set_element(2, 16, 0, 12);
+    m.set_element(2, 16, 1, 0);
+    m.set_element(2, 16, 2, 60);
+    Request r = request(load(16, 4, 10, INDEX_ORD, 2), 32, 0, 3);
+    r.rs1     = base;
+    m.execute(r, mem);
+    check_eq(m.element(4, 32, 0), 0x103, "indexed element 0");
+    check_eq(m.element(4, 32, 2), 0x10f, "indexed element 2");
+
+    r = request(load(32, 8, 10, UNIT, 0, true, 2), 32, 0, 3);
+    r.rs1 = base;
+    m.execute(r, mem);
+    check_eq(m.element(8, 32, 1), 0x102, "segment field 0");
+    check_eq(m.element(9, 32, 1), 0x103, "segment field 1");
+  }
+  {
+    // Mask load reads ceil(vl / 8) bytes with an agnostic tail
+    Model        m;
+    SparseMemory mem;
+    mem.write(base, 2, 0xa5c3);
+    Request r = request(load(8, 0, 10, UNIT, kLumopMask), 32, 0, 9);
+    r.rs1     = base;
+    m.execute(r, mem);
+    check_eq(m.element(0, 8, 0), 0xc3, "vlm byte 0");
+    check_eq(m.element(0, 8, 1), 0xa5, "vlm byte 1");
+    check_eq(m.element(0, 8, 2), 0xff, "vlm tail agnostic");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Floating point
+// ----------------------------------------------------------------------------
+
+void test_fp() {
+  SparseMemory mem;
+  {
+    // 1.5 x 2.0 + 0.25 = 3.25
+    Model m;
+    m.set_element(1, 64, 0, 0x3ff8000000000000ull);
+    m.set_element(2, 64, 0, 0x4000000000000000ull);
+    m.set_element(3, 64, 0, 0x3fd0000000000000ull);
+    Completion c = m.execute(request(opv(0x2c, FVV, 3, 2, 1), 64, 0, 1), mem);
+    check_eq(m.element(3, 64, 0), 0x400a000000000000ull, "vfmacc FP64");
+    check_eq(c.fflags, 0, "vfmacc exact");
+  }
+  {
+    // 1 + 2^-24 in FP32 is a tie that rounds to even, RUP rounds up
+    Model m;
+    m.set_element(2, 32, 0, 0x3f800000);
+    Request r = request(opv(0x00, FVF, 3, 2, 1), 32, 0, 1);
+    r.rs1     = 0xffffffff33800000ull;
+    Completion c = m.execute(r, mem);
+    check_eq(m.element(3, 32, 0), 0x3f800000, "vfadd.vf tie to even");
+    check_eq(c.fflags, FF_NX, "vfadd.vf inexact");
+    r.frm = RM_RUP;
+    m.execute(r, mem);
+    check_eq(m.element(3, 32, 0), 0x3f800001, "vfadd.vf round up");
+    r.rs1 = 0x0000000033800000ull;
+    m.execute(r, mem);
+    check_eq(m.element(3, 32, 0), kCanonicalNan32, "unboxed scalar reads as NaN");
+  }
+  {
+    Model m;
+    m.set_element(2, 64, 0, 0x7ff0000000000000ull);
+    m.set_element(1, 64, 0, 0);
+    Completion c = m.execute(request(opv(0x24, FVV, 3, 2, 1), 64, 0, 1), mem);
+    check_eq(m.element(3, 64, 0), kCanonicalNan64, "inf x 0");
+    check_eq(c.fflags, FF_NV, "inf x 0 invalid");
+    m.set_element(2, 64, 0, 0x7fefffffffffffffull);
+    m.set_element(1, 64, 0, 0x4000000000000000ull);
+    c = m.execute(request(opv(0x24, FVV, 3, 2, 1), 64, 0, 1), mem);
+    check_eq(m.element(3, 64, 0), 0x7ff0000000000000ull, "overflow to inf");
+    check_eq(c.fflags, FF_OF | FF_NX, "overflow flags");
+  }
+  {
+    // vfwmacc: 3.0f x 0.5f + 1.0 = 2.5
+    Model m;
+    m.set_element(2, 32, 0, 0x40400000);
+    m.set_element(1, 32, 0, 0x3f000000);
+    m.set_element(4, 64, 0, 0x3ff0000000000000ull);
+    m.execute(request(opv(0x3c, FVV, 4, 2, 1), 32, 0, 1), mem);
+    check_eq(m.element(4, 64, 0), 0x4004000000000000ull, "vfwmacc");
+  }
+  {
+    Model m;
+    m.set_element(2, 32, 0, 0x3f800000);
+    m.set_element(1, 32, 0, 0x7f800001);
+    Completion c = m.execute(request(opv(0x18, FVV, 5, 2, 1), 32, 0, 1), mem);
+    check_eq(m.element(5, 8, 0) & 1, 0, "vmfeq with sNaN");
+    check_eq(c.fflags, FF_NV, "vmfeq sNaN invalid");
+    c = m.execute(request(opv(0x04, FVV, 6, 2, 1), 32, 0, 1), mem);
+    check_eq(m.element(6, 32, 0), 0x3f800000, "vfmin ignores NaN");
+  }
+}
+
+void test_fp_more() {
+  SparseMemory mem;
+  {
+    Model m;
+    m.set_element(2, 64, 0, 0x3ff0000000000000ull);
+    m.set_element(1, 64, 0, 0x4010000000000000ull);
+    m.set_element(2, 64, 1, 0x3ff0000000000000ull);
+    m.set_element(1, 64, 1, 0);
+    Completion c = m.execute(request(opv(0x20, FVV, 3, 2, 1), 64, 0, 2), mem);
+    check_eq(m.element(3, 64, 0), 0x3fd0000000000000ull, "vfdiv 1 / 4");
+    check_eq(m.element(3, 64, 1), 0x7ff0000000000000ull, "vfdiv 1 / 0");
+    check_eq(c.fflags, FF_DZ, "vfdiv by zero flag");
+  }
+  {
+    Model m;
+    m.set_element(2, 64, 0, 0x4010000000000000ull);
+    m.set_element(2, 64, 1, 0xbff0000000000000ull);
+    Completion c = m.execute(request(opv(0x13, FVV, 3, 2, 0x00), 64, 0, 2), mem);
+    check_eq(m.element(3, 64, 0), 0x4000000000000000ull, "vfsqrt 4");
+    check_eq(m.element(3, 64, 1), kCanonicalNan64, "vfsqrt -1");
+    check_eq(c.fflags, FF_NV, "vfsqrt -1 invalid");
+  }
+  {
+    // NaN saturates to the largest positive value, -inf to the most negative
+    Model m;
+    m.set_element(2, 32, 0, 0x7fc00000);
+    m.set_element(2, 32, 1, 0xff800000);
+    m.set_element(2, 32, 2, 0x40200000);
+    Completion c = m.execute(request(opv(0x12, FVV, 3, 2, 0x01), 32, 0, 3), mem);
+    check_eq(m.element(3, 32, 0), 0x7fffffff, "vfcvt.x.f NaN");
+    check_eq(m.element(3, 32, 1), 0x80000000, "vfcvt.x.f -inf");
+    check_eq(m.element(3, 32, 2), 2, "vfcvt.x.f 2.5 ties to even");
+    check_eq(c.fflags, FF_NV | FF_NX, "vfcvt.x.f flags");
+    m.set_element(2, 32, 0, 0xbf800000);
+    c = m.execute(request(opv(0x12, FVV, 3, 2, 0x00), 32, 0, 1), mem);
+    check_eq(m.element(3, 32, 0), 0, "vfcvt.xu.f -1");
+    check_eq(c.fflags, FF_NV, "vfcvt.xu.f -1 invalid");
+  }
+  {
+    Model m;
+    m.set_element(2, 16, 0, 0xfffe);
+    m.execute(request(opv(0x12, FVV, 4, 2, 0x0b), 16, 0, 1), mem);
+    check_eq(m.element(4, 32, 0), 0xc0000000, "vfwcvt.f.x -2");
+    m.set_element(6, 64, 0, 0x3ff0000004000000ull);
+    Completion c = m.execute(request(opv(0x12, FVV, 8, 6, 0x15), 32, 0, 1), mem);
+    check_eq(m.element(8, 32, 0), 0x3f800001, "vfncvt.rod sets the odd bit");
+    check_eq(c.fflags, FF_NX, "vfncvt.rod inexact");
+  }
+  {
+    Model m;
+    m.set_element(1, 64, 0, 0x3ff0000000000000ull);
+    m.set_element(2, 64, 0, 0x4000000000000000ull);
+    m.set_element(2, 64, 1, 0x4008000000000000ull);
+    m.execute(request(opv(0x03, FVV, 3, 2, 1), 64, 0, 2), mem);
+    check_eq(m.element(3, 64, 0), 0x4018000000000000ull, "vfredosum 1 + 2 + 3");
+    m.set_element(1, 64, 0, 0);
+    m.set_element(2, 64, 0, 0x8000000000000000ull);
+    m.execute(request(opv(0x05, FVV, 3, 2, 1), 64, 0, 1), mem);
+    check_eq(m.element(3, 64, 0), 0x8000000000000000ull, "vfredmin picks -0");
+  }
+  {
+    // Examples given with the estimate instructions in the V specification
+    Model m;
+    m.set_element(2, 32, 0, 0x00718abc);
+    m.set_element(2, 32, 1, 0x7f765432);
+    m.execute(request(opv(0x13, FVV, 3, 2, 0x05), 32, 0, 2), mem);
+    check_eq(m.element(3, 32, 0), 0x7e900000, "vfrec7 subnormal input");
+    check_eq(m.element(3, 32, 1), 0x00214000, "vfrec7 subnormal output");
+    m.execute(request(opv(0x13, FVV, 3, 2, 0x04), 32, 0, 2), mem);
+    check_eq(m.element(3, 32, 0), 0x5f080000, "vfrsqrt7 subnormal input");
+    check_eq(m.element(3, 32, 1), 0x1f820000, "vfrsqrt7 large input");
+  }
+}
+
+}  // namespace
+
+int main() {
+  test_integer();
+  test_illegal();
+  test_memory();
+  test_fp();
+  test_fp_more();
+  std::printf("model self-test: %d checks, %d failed\n", g_checks, g_failures);
+  return (g_failures || !g_checks) ? 1 : 0;
+}
