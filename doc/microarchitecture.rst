@@ -154,10 +154,14 @@ element order, so their entries wait until every source beat is written. A
 store leaves the queue on its address operands, and the store-data sequencer
 reads its data beat by beat as the data is written.
 
-A load can wait without bound behind an older store that waits for commit.
-Its consumer therefore takes a sequencer only when no older instruction for
-the same pipe still waits in the queue, because otherwise it could hold the
-sequencer that the store's older instruction needs.
+A load can wait without bound behind an older store that waits for commit,
+and every instruction that chains on it, directly or through other chained
+producers, waits with it. A streamed instruction with a source that is not
+completely written therefore takes a sequencer only when no older instruction
+for the same pipe still waits in the queue, because otherwise it could hold
+the sequencer that the store's older instruction needs. A dependent chain
+loses nothing by this rule, because the older members of the chain have left
+the queue when the younger one is selected.
 
 4.2 Element groups
 ------------------
@@ -284,6 +288,8 @@ flush broadcast from the ROB, one cycle after the event. The broadcast names
 the oldest discarded ROB entry, or all uncommitted entries. Every unit drops
 the matching work in that cycle, including beats in flight in the pipes and
 result queues, so ROB ids and registers can be reused in the next cycle.
-Rename restores its map at the end of the kill cycle. Dispatch handles a kill
-or resolve of a tag held only by an instruction it has not yet renamed
-itself, in the kill cycle.
+Rename restores its map at the end of the kill cycle (one cycle later for a
+kill-all, so that a commit of the kill cycle reaches the retirement map
+first) and renames nothing in the kill cycle and the cycle after it.
+Dispatch handles a kill or resolve of a tag held only by an instruction it
+has not yet renamed itself, in the kill cycle.

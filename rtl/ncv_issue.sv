@@ -80,21 +80,18 @@ module ncv_issue
   preg_vec_t written0;
   preg_vec_t written1;
   preg_vec_t issued;
-  preg_vec_t load_pending;
+
   preg_vec_t issued_set;
-  preg_vec_t load_set;
 
   ncv_issue_scoreboard u_scoreboard (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_i       (preg_alloc_i),
-      .wb_i          (vrf_wb_i),
-      .issued_set_i  (issued_set),
-      .load_set_i    (load_set),
-      .written0_o    (written0),
-      .written1_o    (written1),
-      .issued_o      (issued),
-      .load_pending_o(load_pending)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (preg_alloc_i),
+      .wb_i        (vrf_wb_i),
+      .issued_set_i(issued_set),
+      .written0_o  (written0),
+      .written1_o  (written1),
+      .issued_o    (issued)
   );
 
   // --------------------------------------------------------------------------
@@ -122,7 +119,7 @@ module ncv_issue
     assign insert[queue] = new_live && new_queue == queue_e'(queue);
   end
 
-  assign load_set = (new_live && issue_uop_i.uop.fu == FuLoad) ? dest_vec(issue_uop_i) : '0;
+
 
   // --------------------------------------------------------------------------
   // Queues
@@ -154,7 +151,7 @@ module ncv_issue
         .flush_i       (flush_i),
         .source_ready_i(Streamed ? issued : (written0 & written1)),
         .first_ready_i (written0),
-        .load_pending_i(load_pending),
+        .incomplete_i  (~(written0 & written1)),
         .pipe_avail_i  (pipe_avail[queue]),
         .cand_valid_o  (cand_valid[queue]),
         .cand_o        (cand[queue]),

@@ -24,7 +24,7 @@ module ncv_issue_queue
     // Registers that satisfy need_all and need_first
     input preg_vec_t source_ready_i,
     input preg_vec_t first_ready_i,
-    input preg_vec_t load_pending_i,
+    input preg_vec_t incomplete_i,
 
     // Pipes that can take an instruction this cycle, by entry pipe bit
     input  logic         [1:0] pipe_avail_i,
@@ -58,14 +58,16 @@ module ncv_issue_queue
     assign wake[idx] = ((entry_q[idx].need_all & ~source_ready_i) == '0) &&
                        ((entry_q[idx].need_first & ~first_ready_i) == '0);
 
-    // A consumer of a load still being written may hold its sequencer
-    // indefinitely, so it goes only when no older entry wants that pipe.
+    // A consumer that chains on a source still being written may hold its
+    // sequencer for as long as that producer is held, and a load can be held
+    // behind a store that waits for an older instruction of this very pipe.
+    // So a chaining entry goes only when no older entry wants that pipe.
     for (genvar other = 0; other < Entries; other++) begin : g_older
       assign older_same_pipe[other] = valid_q[other] && older_q[other][idx] &&
                                       entry_q[other].pipe == entry_q[idx].pipe;
     end
 
-    assign held[idx] = HoldChained && ((entry_q[idx].need_all & load_pending_i) != '0);
+    assign held[idx] = HoldChained && ((entry_q[idx].need_all & incomplete_i) != '0);
     assign blocked[idx] = held[idx] && (older_same_pipe != '0);
 
     assign eligible[idx] = valid_q[idx] && wake[idx] && !blocked[idx] &&

@@ -1,6 +1,6 @@
 // ============================================================================
 // ncv_issue_scoreboard.sv
-// Beat scoreboard, issued bits and pending load registers
+// Beat scoreboard and issued bits
 // ============================================================================
 
 module ncv_issue_scoreboard
@@ -13,18 +13,16 @@ module ncv_issue_scoreboard
     input logic      [NumPhysRegs-1:0] alloc_i,
     input vrf_wb_t   [   NumBanks-1:0] wb_i,
     input preg_vec_t                   issued_set_i,
-    input preg_vec_t                   load_set_i,
 
     output preg_vec_t written0_o,
     output preg_vec_t written1_o,
-    output preg_vec_t issued_o,
-    output preg_vec_t load_pending_o
+    output preg_vec_t issued_o
 );
 
   preg_vec_t written0_q;
   preg_vec_t written1_q;
   preg_vec_t issued_q;
-  preg_vec_t load_pending_q;
+
   preg_vec_t wb_set0;
   preg_vec_t wb_set1;
 
@@ -45,10 +43,10 @@ module ncv_issue_scoreboard
     end
   end
 
-  assign written0_o     = written0_q | wb_set0;
-  assign written1_o     = written1_q | wb_set1;
-  assign issued_o       = issued_q;
-  assign load_pending_o = load_pending_q & ~(written0_o & written1_o);
+  assign written0_o = written0_q | wb_set0;
+  assign written1_o = written1_q | wb_set1;
+  assign issued_o   = issued_q;
+
 
   // --------------------------------------------------------------------------
   // State
@@ -59,15 +57,15 @@ module ncv_issue_scoreboard
   // can only come from a discarded producer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written0_q     <= '1;
-      written1_q     <= '1;
-      issued_q       <= '1;
-      load_pending_q <= '0;
+      written0_q <= '1;
+      written1_q <= '1;
+      issued_q   <= '1;
+
     end else begin
-      written0_q     <= (written0_q | wb_set0) & ~alloc_i;
-      written1_q     <= (written1_q | wb_set1) & ~alloc_i;
-      issued_q       <= (issued_q | issued_set_i) & ~alloc_i;
-      load_pending_q <= load_set_i | (load_pending_o & ~alloc_i);
+      written0_q <= (written0_q | wb_set0) & ~alloc_i;
+      written1_q <= (written1_q | wb_set1) & ~alloc_i;
+      issued_q   <= (issued_q | issued_set_i) & ~alloc_i;
+
     end
   end
 
@@ -80,9 +78,7 @@ module ncv_issue_scoreboard
   endclocking
   default disable iff (!rst_ni);
 
-  // A new load destination is always a register allocated in this cycle
-  assert property ((load_set_i & ~alloc_i) == '0)
-  else $error("load destination not allocated in this cycle");
+
 
   // Producers are selected only for registers that are allocated and live
   assert property ((issued_set_i & alloc_i) == '0)
