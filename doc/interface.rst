@@ -182,7 +182,9 @@ The following table lists every port of ``ncv_top``.
 An instruction is transferred when ``dispatch_valid_i`` and
 ``dispatch_ready_o`` are both high at a clock edge. The host must hold the
 payload stable while valid is high and ready is low, except after a cycle with
-a kill or a commit, when it may withdraw or replace the waiting instruction. The unit accepts at most
+a kill or a commit, when it may withdraw or replace the waiting instruction,
+and after a resolve or kill, when it must remove the tag it resolved or
+killed from the tag set of the waiting instruction. The unit accepts at most
 one instruction per cycle. ``dispatch_ready_o`` is low during reset and until
 the register file has been cleared, 32 cycles after reset.
 
@@ -248,9 +250,8 @@ other effect.
 * FP: ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfmin``, ``vfmax``, the sign
   injections, the compares, ``vfclass``, ``vfmerge``, ``vfmv.v.f``, every
   conversion, ``vfrec7`` and ``vfrsqrt7``.
-* Permutation and mask: ``vrgather``, ``vrgatherei16``, ``vcompress``, the
-  mask-logical instructions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``,
-  ``vmsif.m``, ``vmsof.m``, ``viota.m``, ``vid.v`` and the FP reductions.
+* Reductions: the FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``,
+  ``vfredmax``, ``vfwredusum`` and ``vfwredosum``).
 * Memory: strided, indexed and segment forms and fault-only-first loads.
 
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
@@ -270,7 +271,9 @@ The host has four branch tags. On the first vector instruction after it
 predicts one or more branches, it sets the bit of each of their tags in the
 dispatch tag set. The unit stores the one rename snapshot taken before that
 instruction in every checkpoint named. The host reuses a tag only after it has
-resolved or killed it.
+resolved or killed it. It commits an instruction only in a cycle after it has
+resolved every tag that the instruction carried, and it never kills a tag
+whose instruction it has committed.
 
 5.2 Operations
 --------------

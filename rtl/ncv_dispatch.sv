@@ -208,9 +208,11 @@ module ncv_dispatch
     dec_uop_untagged.tags = '0;
   end
 
-  a_no_output_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !uop_valid_o && !dispatch_ready_o)
-  else $error("dispatch handshake active during reset");
+  // Checked at the release, because a reset that is low from time zero has
+  // no falling edge and the first edge in reset still samples start-up state
+  a_no_output_after_reset :
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !uop_valid_o && !dispatch_ready_o)
+  else $error("dispatch handshake active as reset ends");
 
   a_no_uop_on_kill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kill_valid_i |-> !uop_valid_o)

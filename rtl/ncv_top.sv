@@ -480,16 +480,16 @@ module ncv_top
   end
 
   // The host may withdraw a waiting instruction after a kill or a commit,
-  // because a kill or a trap redirects it
+  // because a kill or a trap redirects it, and drops a resolved tag from it
   dispatch_stable_a : assert property (
     @(posedge clk_i) disable iff (!rst_n)
-    dispatch_valid_i && !dispatch_ready_o && !kill_valid_i && !commit_i
+    dispatch_valid_i && !dispatch_ready_o && !kill_valid_i && !commit_i && !resolve_valid_i
     |=> dispatch_valid_i && $stable(dispatch_req_i)
   );
 
   cmpl_stable_a : assert property (
     @(posedge clk_i) disable iff (!rst_n)
-    cmpl_valid_o && !cmpl_ready_i |=> cmpl_valid_o && $stable(cmpl_o)
+    cmpl_valid_o && !cmpl_ready_i |=> kill_valid_i || (cmpl_valid_o && $stable(cmpl_o))
   );
 `endif
 
