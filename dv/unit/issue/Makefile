@@ -25,7 +25,8 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET -Wno-WIDTHE
                 -Wno-WIDTHTRUNC -Wno-BLKSEQ -Wno-DECLFILENAME
 
 .PHONY: test
-test: $(BUILD_DIR)/Vtb_issue
+test: $(BUILD_DIR)/Vtb_issue $(BUILD_DIR)/chain/Vtb_issue_chain
+	@$(BUILD_DIR)/chain/Vtb_issue_chain || exit 1
 	@for seed in $(SEEDS); do \
 	  $(BUILD_DIR)/Vtb_issue +seed=$$seed +instrs=$(INSTRS) || exit 1; \
 	done
@@ -42,3 +43,11 @@ $(BUILD_DIR)/Vtb_issue: $(SOURCES)
 	  --x-assign unique --x-initial unique \
 	  -CFLAGS -O1 --top-module tb_issue --Mdir $(BUILD_DIR) -o Vtb_issue $(SOURCES) \
 	  > $(BUILD_DIR)/build.log 2>&1 || (cat $(BUILD_DIR)/build.log; exit 1)
+
+# Directed case: chained consumers behind a held load
+$(BUILD_DIR)/chain/Vtb_issue_chain: $(filter-out tb_issue.sv,$(SOURCES)) tb_issue_chain.sv
+	mkdir -p $(@D)
+	$(VERILATOR) --binary --timing -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_issue_chain --Mdir $(@D) -o Vtb_issue_chain \
+	  $(filter-out tb_issue.sv,$(SOURCES)) tb_issue_chain.sv \
+	  > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
