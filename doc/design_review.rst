@@ -9,8 +9,10 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second review worked further cases through
 the plan. Each finding below was shown with a concrete failing case. The table
 gives the case, its severity, the fix that the design carries and the test or
-run that covers it. A test named here is part of ``make test`` unless the
-entry says otherwise. An entry without a covering test says so.
+run that covers it. A test named here is part of ``make test`` and a model
+named here runs in ``make model``. A named top-level test that still fails is
+listed with its reason in the known issues, so the entry covers the finding
+only once that test passes.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -31,7 +33,7 @@ entry says otherwise. An entry without a covering test says so.
        stored in every checkpoint named. Resolve frees a checkpoint, a kill
        frees the killed and every younger checkpoint, and a tag is reused
        only after it was resolved or killed.
-     - not yet covered
+     - Rename and ROB unit tests (``make -C dv/unit/rename test``: tag kills, resolves, kill-all); top-level ``random_spec_s1`` and ``random_spec_s2`` (wrong-path instructions and kills)
    * - R2
      - critical
      - A killed multiply still in its pipe wrote a register that the kill had
@@ -42,7 +44,7 @@ entry says otherwise. An entry without a covering test says so.
        its ROB id, and the Write stage drops beats of discarded instructions
        without a scoreboard update. Iterative units and the load read-out
        abort on a kill.
-     - not yet covered
+     - ROB unit test (reporting only after the last write-back); top-level ``kill_gather``
    * - R3
      - critical
      - Mixed LMUL: an LMUL 2 add reading {v8, v9} was selected while the
@@ -51,7 +53,7 @@ entry says otherwise. An entry without a covering test says so.
      - An issued bit per physical register, set when its producer is
        selected. An entry wakes only when every register of its source groups
        has an issued producer and the first beat it needs is written.
-     - not yet covered
+     - Issue unit test (``make -C dv/unit/issue test``), which checks the issued-bit wake-up rule on every selection
    * - R4
      - critical
      - A byte-strided store of 512 elements needed 512 one-beat writes
@@ -60,7 +62,7 @@ entry says otherwise. An entry without a covering test says so.
      - Store data is kept as register beats (at most 16 per store) and a
        512-entry store address queue holds one translated entry per element,
        segment or burst.
-     - not yet covered
+     - Not covered: strided stores are not built
    * - R5
      - critical
      - A double-bit error in an index word of a scatter sent clean data to a
@@ -69,7 +71,7 @@ entry says otherwise. An entry without a covering test says so.
      - An element whose address, index or mask bit comes from a poisoned word
        faults with cause 19, sends no AXI transaction and sets vstart to its
        index.
-     - not yet covered
+     - Address-unit unit test (poisoned mask word faults with cause 19). Poisoned index words are not covered, because indexed forms are not built
    * - R6
      - major
      - A gather that used its destination as index faulted at element 3 while
@@ -79,7 +81,7 @@ entry says otherwise. An entry without a covering test says so.
      - On a trap or trim at element i, requests past i are dropped and every
        remaining destination beat is written once, with loaded elements below
        i and old values at and past i.
-     - not yet covered
+     - Memory-engine unit test (``make -C dv/unit/mem test``: translation and RRESP faults, every destination beat written once); top-level ``axi_errors``
    * - R7
      - major
      - A parked store element let a younger load to the same address issue
@@ -88,7 +90,7 @@ entry says otherwise. An entry without a covering test says so.
      - Load-buffer rows are allocated at element generation, before
        translation. A load waits while an older store has an untranslated
        element.
-     - not yet covered
+     - Memory-engine unit test (a load waits for an older overlapping store); address-unit unit test (a parked store burst holds younger loads); ``store_order.m``
    * - R8
      - major
      - A store whose B response was lost held a younger load to the same
@@ -96,7 +98,7 @@ entry says otherwise. An entry without a covering test says so.
      - A write time-out releases the holds that the write placed, and the
        event is logged with its address. Quarantined IDs do not hold memory
        idle low.
-     - not yet covered
+     - Memory-engine unit test (lost B, write time-out, memory idle); top-level ``watchdog``
    * - R9
      - major
      - The load bandwidth loop was budgeted without the rename-to-AR and
@@ -104,40 +106,40 @@ entry says otherwise. An entry without a covering test says so.
      - The loop is budgeted as 15 + d + a + 40 <= 64 with d = 5 and a = 3.
        Loads without vector sources skip the Read stage, and no stage may be
        added on that path.
-     - not yet covered
+     - Top-level ``bw_vle64`` (prints the figure against the target)
    * - R10
      - major
      - Stores that woke on their data blocked the in-order load-store queue
        in a copy loop, giving about a third of the bandwidth.
      - Stores wake on their address operands and a separate store-data
        sequencer chains on the data.
-     - not yet covered
+     - Issue unit test (store-data sequencer); top-level ``copy_m8``
    * - R11
      - major
      - Consecutive stores sharing a 32-byte block waited for each other's B
        response and lost about a quarter of the bandwidth.
      - Overlap is tested on byte strobes and a truly overlapping write is
        sent on the AWID of the write it overlaps.
-     - not yet covered
+     - Write ID pool unit test (adjacent stores chained on one AWID); ``store_order.m``
    * - R12
      - minor
      - A scalar move at vl = 0 returned no scalar.
      - Scalar results are returned at vl = 0 (element 0, 0 for vcpop.m, all
        ones for vfirst.m).
-     - not yet covered
+     - Top-level ``vl_zero_vstart``
    * - R13
      - minor
      - Reporting stopped after an excepting instruction until it was
        committed, so it never resumed if a kill removed that instruction.
      - Reporting resumes when the instruction is committed or killed.
-     - not yet covered
+     - ROB unit test (reporting blocked behind a stop entry, resumed on commit or kill)
    * - R14
      - minor
      - A unit reset on the shared interconnect could leave responses
        outstanding that later arrived on reused IDs.
      - A unit reset alone is allowed only when memory idle is high. A
        response whose ID is free is dropped and counted.
-     - not yet covered
+     - Read ID pool unit test (responses for free and quarantined IDs); ``axi_ids.m``
    * - S1
      - critical
      - A consumer chained on a load took the FMA sequencer and waited for a
@@ -146,7 +148,7 @@ entry says otherwise. An entry without a covering test says so.
      - A consumer of a load that has not written its whole group takes a
        sequencer only when no older instruction for that pipe waits in its
        queue.
-     - not yet covered
+     - Issue unit test ``tb_issue_chain`` (fails on the design before the fix)
    * - S2
      - major
      - A burst that overlapped two outstanding writes on different AWIDs
@@ -154,7 +156,7 @@ entry says otherwise. An entry without a covering test says so.
        older write after it and leave stale data.
      - A write that overlaps outstanding writes on two or more AWIDs is held
        until at most one of them remains, and is sent on that AWID.
-     - not yet covered
+     - Write ID pool unit test (counterexample of ``store_order.m``); ``store_order.m``
    * - S3
      - major
      - Memory idle was high while a committed store still sat in the store
@@ -162,11 +164,11 @@ entry says otherwise. An entry without a covering test says so.
        committed store.
      - Memory idle is low from the commit of a store until its last write
        has a B response or has been quarantined.
-     - not yet covered
+     - ``axi_ids.m`` and ``store_order.m`` (memory-idle property); memory-engine unit test (memory idle after a lost B)
    * - S4
      - major
      - After a unit reset a late response for a quarantined ID could be taken
        as the data of a new load on the reused ID.
      - The quarantine state has its own reset, asserted only with the
        interconnect, so a unit reset keeps quarantined IDs out of the pool.
-     - not yet covered
+     - Read and write ID pool unit tests (quarantine kept across a unit-only reset, counterexample of ``axi_ids.m``); ``axi_ids.m``
