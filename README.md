@@ -60,7 +60,7 @@ testbench only.
 The test command is
 
 ```
-make lint test elab
+make -k lint test elab
 ```
 
 `.ci/run` installs what the checks need and runs this command. `make model`
