@@ -51,6 +51,11 @@ rtl/ncv_fifo.sv
 rtl/ncv_perm_rdstream.sv
 rtl/ncv_perm_xbar.sv
 rtl/ncv_perm_redalu.sv
+rtl/ncv_perm_jobs.sv
+rtl/ncv_perm_reduce.sv
+rtl/ncv_perm_mask.sv
+rtl/ncv_perm_iota.sv
+rtl/ncv_perm_gather.sv
 rtl/ncv_perm.sv
 rtl/ncv_agu_thermo.sv
 rtl/ncv_agu_ffs.sv

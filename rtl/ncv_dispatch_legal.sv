@@ -269,10 +269,14 @@ module ncv_dispatch_legal
       FuPerm: begin
         built = perm_op_e'(info_i.op) inside {PermSlideup, PermSlidedown, PermSlide1up,
                                               PermSlide1down, PermFslide1up, PermFslide1down,
-                                              PermMvXS, PermMvSX, PermFmvFS, PermFmvSF, PermRedsum,
+                                              PermRgather, PermRgatherei16, PermCompress, PermMvXS,
+                                              PermMvSX, PermFmvFS, PermFmvSF, PermRedsum,
                                               PermRedand, PermRedor, PermRedxor, PermRedminu,
                                               PermRedmin, PermRedmaxu, PermRedmax, PermWredsumu,
-                                              PermWredsum};
+                                              PermWredsum, PermMand, PermMnand, PermMandn,
+                                              PermMxor, PermMor, PermMnor, PermMorn, PermMxnor,
+                                              PermCpop, PermFirst, PermMsbf, PermMsif, PermMsof,
+                                              PermIota, PermId};
       end
       FuLoad, FuStore: begin
         built = (info_i.mem.mop == MopUnit)

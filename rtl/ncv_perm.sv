@@ -43,7 +43,7 @@ module ncv_perm
   localparam int unsigned LaneBytes = LaneBits / 8;
   localparam logic signed [CursorW-1:0] CursorOne = CursorW'(1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StMask,
     StSlidePrime,
@@ -55,6 +55,9 @@ module ncv_perm
     StRedFold,
     StRedFinal,
     StRedWrite,
+    StMaskBits,
+    StIota,
+    StGather,
     StDone
   } state_e;
 
@@ -64,15 +67,9 @@ module ncv_perm
     SelOnes,
     SelZero,
     SelScalar,
-    SelAccumulator
+    SelAccumulator,
+    SelUnit
   } byte_sel_e;
-
-  typedef struct packed {
-    logic                 valid;
-    preg_t [MaxGroup-1:0] preg;
-    beat_idx_t            first;
-    beat_idx_t            last;
-  } read_job_t;
 
   // --------------------------------------------------------------------------
   // Instruction register
@@ -113,8 +110,17 @@ module ncv_perm
 
   logic        [           1:0] mask_beat_q;
 
-  read_job_t   [           1:0] src_jobs_q;
-  read_job_t   [           1:0] old_jobs_q;
+  // Mask instructions
+  logic                         found_q;
+  vl_t                          count_q;
+  logic        [     ElemW-1:0] first_q;
+  logic                         unit_poison_q;
+
+  // Gather and compress
+  logic                         use_scalar_q;
+  preg_t       [  MaxGroup-1:0] vs2_preg_q;
+  preg_t       [  MaxGroup-1:0] vd_old_preg_q;
+
 
   // Decode of the op
   logic                         is_slide_up;
@@ -123,6 +129,10 @@ module ncv_perm
   logic                         is_fp_scalar;
   logic                         is_reduction;
   logic                         is_widening_red;
+  logic                         is_mask_bits;
+  logic                         is_mask_dest;
+  logic                         is_iota;
+  logic                         is_gather;
 
   always_comb begin
     is_slide_up = op_q inside {PermSlideup, PermSlide1up, PermFslide1up};
@@ -133,6 +143,12 @@ module ncv_perm
                                    PermRedminu, PermRedmin, PermRedmaxu, PermRedmax,
                                    PermWredsumu, PermWredsum};
     is_widening_red = op_q inside {PermWredsumu, PermWredsum};
+    is_mask_bits    = op_q inside {PermMand, PermMnand, PermMandn, PermMxor, PermMor, PermMnor,
+                                   PermMorn, PermMxnor, PermCpop, PermFirst, PermMsbf, PermMsif,
+                                   PermMsof};
+    is_mask_dest = is_mask_bits && !(op_q inside {PermCpop, PermFirst});
+    is_iota = op_q inside {PermIota, PermId};
+    is_gather = op_q inside {PermRgather, PermRgatherei16, PermCompress};
   end
 
   // --------------------------------------------------------------------------
@@ -147,15 +163,51 @@ module ncv_perm
 
   assign abort = (state_q != StIdle) && flush_hits(flush_i, rob_id_q);
 
+  // Heads of the job queues filled at accept
+  logic                     src_head_valid;
+  preg_t     [MaxGroup-1:0] src_head_preg;
+  beat_idx_t                src_head_first;
+  beat_idx_t                src_head_last;
+  logic                     old_head_valid;
+  preg_t     [MaxGroup-1:0] old_head_preg;
+  beat_idx_t                old_head_first;
+  beat_idx_t                old_head_last;
+
+  // vrgather issues its own single-beat reads on the source port
+  logic                     gather_active;
+  logic                     gather_job_valid;
+  preg_t     [MaxGroup-1:0] gather_job_preg;
+  beat_idx_t                gather_job_beat;
+  logic                     src_job_valid;
+  preg_t     [MaxGroup-1:0] src_job_preg;
+  beat_idx_t                src_job_first;
+  beat_idx_t                src_job_last;
+
+  assign gather_active = (state_q == StGather);
+
+  always_comb begin
+    if (gather_active && (op_q != PermCompress)) begin
+      src_job_valid = gather_job_valid;
+      src_job_preg  = gather_job_preg;
+      src_job_first = gather_job_beat;
+      src_job_last  = gather_job_beat;
+    end else begin
+      src_job_valid = src_head_valid;
+      src_job_preg  = src_head_preg;
+      src_job_first = src_head_first;
+      src_job_last  = src_head_last;
+    end
+  end
+
   ncv_perm_rdstream u_src_stream (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .abort_i       (abort),
-      .job_valid_i   (src_jobs_q[0].valid),
+      .job_valid_i   (src_job_valid),
       .job_ready_o   (job_ready[PortSrc]),
-      .job_preg_i    (src_jobs_q[0].preg),
-      .job_first_i   (src_jobs_q[0].first),
-      .job_last_i    (src_jobs_q[0].last),
+      .job_preg_i    (src_job_preg),
+      .job_first_i   (src_job_first),
+      .job_last_i    (src_job_last),
       .rd_valid_o    (rd_valid_o[PortSrc]),
       .rd_req_o      (rd_req_o[PortSrc]),
       .rd_gnt_i      (rd_gnt_i[PortSrc]),
@@ -170,11 +222,11 @@ module ncv_perm
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .abort_i       (abort),
-      .job_valid_i   (old_jobs_q[0].valid),
+      .job_valid_i   (old_head_valid),
       .job_ready_o   (job_ready[PortOld]),
-      .job_preg_i    (old_jobs_q[0].preg),
-      .job_first_i   (old_jobs_q[0].first),
-      .job_last_i    (old_jobs_q[0].last),
+      .job_preg_i    (old_head_preg),
+      .job_first_i   (old_head_first),
+      .job_last_i    (old_head_last),
       .rd_valid_o    (rd_valid_o[PortOld]),
       .rd_req_o      (rd_req_o[PortOld]),
       .rd_gnt_i      (rd_gnt_i[PortOld]),
@@ -214,146 +266,53 @@ module ncv_perm
   // Accept
   // --------------------------------------------------------------------------
 
-  logic            accept;
-  logic      [3:0] group_regs;
-  beat_idx_t       group_last;
-  vl_t             uop_vlmax;
-  vl_t             uop_offset;
-  logic            uop_up;
-  logic            uop_reduction;
-  logic            uop_to_scalar;
-  logic            uop_to_vector;
+  logic                      accept;
+  beat_idx_t                 group_last;
+  vl_t                       uop_vlmax;
+  vl_t                       uop_offset;
+  logic signed [CursorW-1:0] first_cursor;
+  logic        [        4:0] first_shift;
+  logic                      uop_reduction;
+  logic                      uop_to_scalar;
+  logic                      uop_to_vector;
+  logic                      uop_mask_bits;
+  logic                      uop_iota;
+  logic                      uop_gather;
+  logic                      uop_loads_mask;
 
   assign uop_ready_o = (state_q == StIdle);
   assign accept      = uop_valid_i && uop_ready_o && !flush_hits(flush_i, uop_i.rob_id);
 
-  always_comb begin
-    automatic perm_op_e       op = perm_op_e'(uop_i.uop.op);
-    automatic logic     [3:0] log2_vlmax;
-
-    group_regs = emul_nregs(uop_i.uop.lmul);
-    uop_reduction = op inside {PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu,
-                               PermRedmin, PermRedmaxu, PermRedmax, PermWredsumu,
-                               PermWredsum};
-    uop_to_scalar = op inside {PermMvXS, PermFmvFS};
-    uop_to_vector = op inside {PermMvSX, PermFmvSF};
-    uop_up = op inside {PermSlideup, PermSlide1up, PermFslide1up};
-
-    // VLMAX = VLEN * LMUL / SEW, a power of two
-    log2_vlmax = 4'($clog2(Vlen / 8)) - 4'(uop_i.uop.sew);
-    if (uop_i.uop.lmul[2]) begin
-      log2_vlmax = log2_vlmax - (4'd4 - 4'({1'b0, uop_i.uop.lmul[1:0]}));
-    end else begin
-      log2_vlmax = log2_vlmax + 4'(uop_i.uop.lmul[1:0]);
-    end
-    uop_vlmax = vl_t'(1) << log2_vlmax;
-
-    if (op inside {PermSlide1up, PermSlide1down, PermFslide1up, PermFslide1down}) begin
-      uop_offset = vl_t'(1);
-    end else if (uop_i.uop.scalar >= xlen_t'(uop_vlmax)) begin
-      uop_offset = uop_vlmax;
-    end else begin
-      uop_offset = vl_t'(uop_i.uop.scalar);
-    end
-
-    group_last = beat_idx_t'(2 * group_regs - 1);
-    if (uop_to_scalar || uop_to_vector) begin
-      group_last = beat_idx_t'(BeatsPerReg - 1);
-    end
-  end
-
-  // Source window of the first destination beat, in bytes
-  logic signed [CursorW+5:0] first_byte;
-  logic signed [CursorW-1:0] first_cursor;
-  logic        [        4:0] first_shift;
-  logic        [CursorW+5:0] offset_bytes;
-
-  always_comb begin
-    offset_bytes = (CursorW + 6)'(uop_offset) << uop_i.uop.sew;
-    first_byte   = uop_up ? -$signed(offset_bytes) : $signed(offset_bytes);
-    first_cursor = CursorW'(first_byte >>> 5);
-    first_shift  = first_byte[4:0];
-  end
-
-  // --------------------------------------------------------------------------
-  // Read jobs
-  // --------------------------------------------------------------------------
-
-  function automatic read_job_t make_job(preg_t [MaxGroup-1:0] preg, beat_idx_t first,
-                                         beat_idx_t last);
-    read_job_t job;
-    job.valid = 1'b1;
-    job.preg  = preg;
-    job.first = first;
-    job.last  = last;
-    return job;
-  endfunction
-
-  function automatic preg_t [MaxGroup-1:0] one_reg(preg_t preg);
-    return {MaxGroup{preg}};
-  endfunction
-
-  read_job_t [1:0] src_jobs_d;
-  read_job_t [1:0] old_jobs_d;
-
-  always_comb begin
-    automatic read_job_t main_job = '0;
-    automatic logic signed [CursorW-1:0] lo_beat;
-    automatic logic signed [CursorW-1:0] hi_beat;
-    automatic logic signed [CursorW-1:0] last_in;
-
-    src_jobs_d = src_jobs_q;
-    old_jobs_d = old_jobs_q;
-
-    if (job_ready[PortSrc] && src_jobs_q[0].valid) begin
-      src_jobs_d[0] = src_jobs_q[1];
-      src_jobs_d[1] = '0;
-    end
-    if (job_ready[PortOld] && old_jobs_q[0].valid) begin
-      old_jobs_d[0] = old_jobs_q[1];
-      old_jobs_d[1] = '0;
-    end
-
-    if (accept) begin
-      src_jobs_d = '0;
-      old_jobs_d = '0;
-
-      // Source beats that the window reaches inside the group
-      last_in = CursorW'(group_last);
-      lo_beat = (first_cursor < 0) ? '0 : first_cursor;
-      hi_beat = first_cursor + CursorW'(group_last) + CursorW'(1);
-      if (hi_beat > last_in) begin
-        hi_beat = last_in;
-      end
-
-      if (uop_reduction || uop_to_scalar) begin
-        main_job = make_job(uop_i.vs2_preg, '0, uop_to_scalar ? '0 : group_last);
-      end else if (!uop_to_vector && (lo_beat <= hi_beat)) begin
-        main_job = make_job(uop_i.vs2_preg, beat_idx_t'(lo_beat), beat_idx_t'(hi_beat));
-      end
-
-      if (uop_i.uop.masked) begin
-        src_jobs_d[0] = make_job(one_reg(uop_i.v0_preg), '0, beat_idx_t'(BeatsPerReg - 1));
-        src_jobs_d[1] = main_job;
-      end else begin
-        src_jobs_d[0] = main_job;
-      end
-
-      if (uop_reduction) begin
-        old_jobs_d[0] = make_job(one_reg(uop_i.vs1_preg[0]), '0, '0);
-        if (uop_i.uop.vd_read) begin
-          old_jobs_d[1] = make_job(uop_i.vd_old_preg, '0, beat_idx_t'(BeatsPerReg - 1));
-        end
-      end else if (!uop_to_scalar && uop_i.uop.vd_read) begin
-        old_jobs_d[0] = make_job(uop_i.vd_old_preg, '0, group_last);
-      end
-    end
-
-    if (abort) begin
-      src_jobs_d = '0;
-      old_jobs_d = '0;
-    end
-  end
+  ncv_perm_jobs #(
+      .CursorW(CursorW)
+  ) u_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .abort_i     (abort),
+      .accept_i    (accept),
+      .uop_i       (uop_i),
+      .job_ready_i (job_ready),
+      .src_valid_o (src_head_valid),
+      .src_preg_o  (src_head_preg),
+      .src_first_o (src_head_first),
+      .src_last_o  (src_head_last),
+      .old_valid_o (old_head_valid),
+      .old_preg_o  (old_head_preg),
+      .old_first_o (old_head_first),
+      .old_last_o  (old_head_last),
+      .group_last_o(group_last),
+      .vlmax_o     (uop_vlmax),
+      .offset_o    (uop_offset),
+      .cursor_o    (first_cursor),
+      .shift_o     (first_shift),
+      .reduction_o (uop_reduction),
+      .to_scalar_o (uop_to_scalar),
+      .to_vector_o (uop_to_vector),
+      .mask_bits_o (uop_mask_bits),
+      .iota_o      (uop_iota),
+      .gather_o    (uop_gather),
+      .loads_mask_o(uop_loads_mask)
+  );
 
   // --------------------------------------------------------------------------
   // Element classification of the current destination beat
@@ -440,108 +399,172 @@ module ncv_perm
   // Reduction datapath
   // --------------------------------------------------------------------------
 
-  eew_e                     acc_eew;
-  beat_t                    red_operand;
-  logic     [BeatBytes-1:0] red_poison;
-  beat_t                    red_identity;
-  beat_t                    alu_a;
-  beat_t                    alu_b;
-  beat_t                    alu_result;
-  logic                     red_signed;
-  perm_op_e                 alu_op;
+  eew_e                  acc_eew;
+  logic  [BeatBytes-1:0] red_poison;
+  beat_t                 red_identity;
+  beat_t                 alu_result;
 
-  assign acc_eew    = is_widening_red ? eew_e'(sew_q + 2'd1) : sew_q;
-  assign red_signed = (op_q == PermWredsum);
-  assign alu_op     = is_widening_red ? PermRedsum : op_q;
+  ncv_perm_reduce u_reduce (
+      .op_i         (op_q),
+      .sew_i        (sew_q),
+      .beat_i       (beat_q),
+      .half_i       (half_q),
+      .vl_i         (vl_q),
+      .masked_i     (masked_q),
+      .mask_i       (mask_q),
+      .mask_poison_i(mask_lane_poison_q),
+      .src_i        (data[PortSrc]),
+      .acc_i        (acc_q),
+      .init_i       (init_q),
+      .fold_i       (fold_q),
+      .fold_step_i  (state_q == StRedFold),
+      .final_step_i (state_q == StRedFinal),
+      .acc_eew_o    (acc_eew),
+      .identity_o   (red_identity),
+      .poison_o     (red_poison),
+      .result_o     (alu_result)
+  );
+
+  // --------------------------------------------------------------------------
+  // Mask instructions
+  // --------------------------------------------------------------------------
+
+  beat_t            old_data;
+  lane_mask_t       old_poison;
+  beat_t            bits_data;
+  lane_mask_t       bits_poison;
+  logic             bits_consumed;
+  logic             bits_found;
+  logic       [8:0] bits_count;
+  logic             bits_first_valid;
+  logic       [7:0] bits_first_index;
+  beat_t            mask_half;
+  lane_mask_t       mask_half_poison;
+
+  assign old_data = vd_read_q ? data[PortOld].data : '1;
+  assign old_poison = vd_read_q ? data[PortOld].poison : '0;
+
+  assign mask_half = beat_q[0] ? mask_q[Vlen-1:BeatBits] : mask_q[BeatBits-1:0];
+  assign mask_half_poison = beat_q[0] ? mask_lane_poison_q[2*NumLanes-1:NumLanes] :
+                                        mask_lane_poison_q[NumLanes-1:0];
+
+  ncv_perm_mask u_mask (
+      .op_i             (op_q),
+      .half_i           (beat_q[0]),
+      .vl_i             (vl_q),
+      .vstart_i         (vstart_q),
+      .masked_i         (masked_q),
+      .vma_i            (vma_q),
+      .src_i            (data[PortSrc].data),
+      .src_poison_i     (data[PortSrc].poison),
+      .other_i          (mask_half),
+      .other_poison_i   (mask_half_poison),
+      .old_i            (old_data),
+      .old_poison_i     (old_poison),
+      .found_i          (found_q),
+      .data_o           (bits_data),
+      .poison_o         (bits_poison),
+      .consumed_poison_o(bits_consumed),
+      .found_o          (bits_found),
+      .count_o          (bits_count),
+      .first_valid_o    (bits_first_valid),
+      .first_index_o    (bits_first_index)
+  );
+
+  // Element g * E of viota.m sits at bit g * E of the mask, and E source
+  // bits are taken from the mask beat at the head of the stream.
+  vl_t                      iota_first;
+  logic  [MaxBeatElems-1:0] iota_bits;
+  logic  [MaxBeatElems-1:0] iota_active;
+  logic                     iota_src_pop;
+  logic                     iota_src_used;
+  logic                     iota_src_poison;
+  beat_t                    iota_data;
+  vl_t                      iota_count;
 
   always_comb begin
-    automatic logic [3:0] acc_bytes = eew_bytes(acc_eew);
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      automatic logic top = ((4'(byte_idx) & (acc_bytes - 4'd1)) == (acc_bytes - 4'd1));
-      unique case (op_q)
-        PermRedand, PermRedminu: red_identity[8*byte_idx+:8] = 8'hff;
-        PermRedmin:              red_identity[8*byte_idx+:8] = top ? 8'h7f : 8'hff;
-        PermRedmax:              red_identity[8*byte_idx+:8] = top ? 8'h80 : 8'h00;
-        default:                 red_identity[8*byte_idx+:8] = 8'h00;
-      endcase
-    end
+    automatic logic [7:0] bit_offset;
+    iota_first = vl_t'(beat_q) << (3'd5 - 3'(sew_q));
+    bit_offset = iota_first[7:0];
+    iota_bits = MaxBeatElems'(data[PortSrc].data >> bit_offset);
+    iota_active = masked_q ? MaxBeatElems'(mask_q >> iota_first) : '1;
+    iota_src_used = (op_q == PermIota) && (iota_first < vl_q);
+    iota_src_pop  = (op_q == PermIota) &&
+                    ((8'(bit_offset + (8'd32 >> sew_q)) == 8'd0) || (beat_q == last_beat_q));
+    iota_src_poison = iota_src_used && data[PortSrc].poison[bit_offset[7:6]];
   end
 
-  // Active source elements, widened for vwredsum(u), identity elsewhere
-  always_comb begin
-    automatic logic [3:0] acc_bytes = eew_bytes(acc_eew);
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      automatic logic [          4:0] src_byte;
-      automatic logic [          4:0] src_top;
-      automatic logic [ByteAddrW-1:0] src_addr;
-      automatic vl_t                  elem;
-      automatic logic [          4:0] pos = 5'(byte_idx) & 5'(acc_bytes - 4'd1);
-      automatic logic [          4:0] elem_in_beat = 5'(byte_idx) >> acc_eew;
-      automatic logic                 extend;
+  ncv_perm_iota u_iota (
+      .index_i     (op_q == PermId),
+      .sew_i       (sew_q),
+      .first_elem_i(iota_first),
+      .vl_i        (vl_q),
+      .bits_i      (iota_bits),
+      .active_i    (iota_active),
+      .count_i     (count_q),
+      .data_o      (iota_data),
+      .count_o     (iota_count)
+  );
 
-      if (is_widening_red) begin
-        src_byte = {half_q, 4'd0} + (elem_in_beat << sew_q) + (pos & 5'(sew_bytes - 4'd1));
-        src_top  = {half_q, 4'd0} + (elem_in_beat << sew_q) + 5'(sew_bytes - 4'd1);
-        extend   = (pos >= 5'(sew_bytes));
-      end else begin
-        src_byte = 5'(byte_idx);
-        src_top  = 5'(byte_idx);
-        extend   = 1'b0;
-      end
+  // --------------------------------------------------------------------------
+  // Gather and compress
+  // --------------------------------------------------------------------------
 
-      src_addr             = {beat_q, src_byte};
-      elem                 = vl_t'(src_addr) >> sew_q;
+  logic        gather_src_ready;
+  logic        gather_aux_ready;
+  logic        gather_wr_valid;
+  vrf_wr_req_t gather_wr;
+  logic        gather_done;
+  logic        gather_poison;
 
-      red_poison[byte_idx] = 1'b0;
-      if (elem < vl_q) begin
-        if (masked_q && mask_lane_poison_q[elem[ElemW-1:6]]) begin
-          red_poison[byte_idx] = 1'b1;
-        end else if (!masked_q || mask_q[elem[ElemW-1:0]]) begin
-          red_poison[byte_idx] = data[PortSrc].poison[src_top[4:3]];
-        end
-      end
-
-      if ((elem >= vl_q) || (masked_q && !mask_q[elem[ElemW-1:0]])) begin
-        red_operand[8*byte_idx+:8] = red_identity[8*byte_idx+:8];
-      end else if (extend) begin
-        red_operand[8*byte_idx+:8] = {8{red_signed && data[PortSrc].data[8*src_top+7]}};
-      end else begin
-        red_operand[8*byte_idx+:8] = data[PortSrc].data[8*src_byte+:8];
-      end
-    end
-  end
-
-  always_comb begin
-    alu_a = acc_q;
-    alu_b = red_operand;
-    unique case (state_q)
-      StRedFold: alu_b = acc_q >> (BeatBits >> (32'(fold_q) + 1));
-      StRedFinal: alu_b = init_q;
-      default: ;
-    endcase
-  end
-
-  ncv_perm_redalu u_redalu (
-      .a_i     (alu_a),
-      .b_i     (alu_b),
-      .eew_i   (acc_eew),
-      .op_i    (alu_op),
-      .result_o(alu_result)
+  ncv_perm_gather u_gather (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_i      (abort),
+      .active_i     (gather_active),
+      .op_i         (op_q),
+      .sew_i        (sew_q),
+      .vl_i         (vl_q),
+      .vstart_i     (vstart_q),
+      .vlmax_i      (vlmax_q),
+      .masked_i     (masked_q),
+      .vta_i        (vta_q),
+      .vma_i        (vma_q),
+      .vd_read_i    (vd_read_q),
+      .use_scalar_i (use_scalar_q),
+      .scalar_i     (scalar_q),
+      .vs2_preg_i   (vs2_preg_q),
+      .vd_old_preg_i(vd_old_preg_q),
+      .vd_preg_i    (vd_preg_q),
+      .rob_id_i     (rob_id_q),
+      .last_beat_i  (last_beat_q),
+      .mask_i       (mask_q),
+      .mask_poison_i(mask_lane_poison_q),
+      .job_valid_o  (gather_job_valid),
+      .job_ready_i  (job_ready[PortSrc]),
+      .job_preg_o   (gather_job_preg),
+      .job_beat_o   (gather_job_beat),
+      .src_valid_i  (data_valid[PortSrc]),
+      .src_ready_o  (gather_src_ready),
+      .src_i        (data[PortSrc]),
+      .aux_valid_i  (data_valid[PortOld]),
+      .aux_ready_o  (gather_aux_ready),
+      .aux_i        (data[PortOld]),
+      .wr_valid_o   (gather_wr_valid),
+      .wr_ready_i   (wr_space),
+      .wr_o         (gather_wr),
+      .done_o       (gather_done),
+      .poison_o     (gather_poison)
   );
 
   // --------------------------------------------------------------------------
   // Destination beat
   // --------------------------------------------------------------------------
 
-  beat_t                      old_data;
-  lane_mask_t                 old_poison;
   byte_sel_e  [BeatBytes-1:0] byte_sel;
   beat_t                      out_data;
   logic       [BeatBytes-1:0] out_byte_poison;
   lane_mask_t                 out_poison;
-
-  assign old_data   = vd_read_q ? data[PortOld].data : '1;
-  assign old_poison = vd_read_q ? data[PortOld].poison : '0;
 
   always_comb begin
     automatic logic [3:0] acc_bytes = eew_bytes(acc_eew);
@@ -576,6 +599,18 @@ module ncv_perm
             byte_sel[byte_idx] = SelScalar;
           end else begin
             byte_sel[byte_idx] = tail_sel;
+          end
+        end
+        StMaskBits: byte_sel[byte_idx] = SelUnit;
+        StIota: begin
+          if (byte_prestart[byte_idx]) begin
+            byte_sel[byte_idx] = SelOld;
+          end else if (byte_tail[byte_idx]) begin
+            byte_sel[byte_idx] = tail_sel;
+          end else if (!byte_active[byte_idx]) begin
+            byte_sel[byte_idx] = vma_q ? SelOnes : SelOld;
+          end else begin
+            byte_sel[byte_idx] = SelUnit;
           end
         end
         StRedWrite: begin
@@ -614,6 +649,15 @@ module ncv_perm
           out_data[8*byte_idx+:8]   = acc_q[8*byte_idx+:8];
           out_byte_poison[byte_idx] = acc_poison_q;
         end
+        SelUnit: begin
+          if (state_q == StMaskBits) begin
+            out_data[8*byte_idx+:8]   = bits_data[8*byte_idx+:8];
+            out_byte_poison[byte_idx] = bits_poison[lane];
+          end else begin
+            out_data[8*byte_idx+:8]   = iota_data[8*byte_idx+:8];
+            out_byte_poison[byte_idx] = unit_poison_q || iota_src_poison;
+          end
+        end
         default: begin
           out_data[8*byte_idx+:8]   = old_data[8*byte_idx+:8];
           out_byte_poison[byte_idx] = old_poison[lane];
@@ -627,12 +671,15 @@ module ncv_perm
   end
 
   always_comb begin
-    wr_entry.preg   = vd_preg_q[beat_q[BeatIdxW-1:1]];
-    wr_entry.beat   = beat_q[0];
-    wr_entry.data   = out_data;
-    wr_entry.poison = out_poison;
-    wr_entry.rob_id = rob_id_q;
-    wr_entry.last   = (beat_q == last_beat_q);
+    wr_entry = gather_wr;
+    if (!gather_active) begin
+      wr_entry.preg   = vd_preg_q[beat_q[BeatIdxW-1:1]];
+      wr_entry.beat   = beat_q[0];
+      wr_entry.data   = out_data;
+      wr_entry.poison = out_poison;
+      wr_entry.rob_id = rob_id_q;
+      wr_entry.last   = (beat_q == last_beat_q);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -644,6 +691,8 @@ module ncv_perm
   logic vector_step;
   logic red_write_step;
   logic acc_step;
+  logic bits_step;
+  logic iota_step;
 
   assign old_ready = !vd_read_q || data_valid[PortOld];
   assign slide_step     = (state_q == StSlide) && wr_space && old_ready &&
@@ -651,7 +700,12 @@ module ncv_perm
   assign vector_step = (state_q == StMoveToVector) && wr_space && old_ready;
   assign red_write_step = (state_q == StRedWrite) && wr_space && old_ready;
   assign acc_step = (state_q == StRedAccumulate) && data_valid[PortSrc];
-  assign wr_push = slide_step || vector_step || red_write_step;
+  assign bits_step      = (state_q == StMaskBits) && data_valid[PortSrc] && old_ready &&
+                          (wr_space || !is_mask_dest);
+  assign iota_step      = (state_q == StIota) && wr_space && old_ready &&
+                          ((op_q != PermIota) || data_valid[PortSrc]);
+  assign wr_push = slide_step || vector_step || red_write_step || (bits_step && is_mask_dest) ||
+      iota_step || (gather_active && gather_wr_valid);
 
   always_comb begin
     data_ready = '0;
@@ -668,6 +722,18 @@ module ncv_perm
       StRedInit: data_ready[PortOld] = 1'b1;
       StRedAccumulate: data_ready[PortSrc] = acc_step && (!is_widening_red || half_q);
       StRedWrite: data_ready[PortOld] = red_write_step && vd_read_q;
+      StMaskBits: begin
+        data_ready[PortSrc] = bits_step;
+        data_ready[PortOld] = bits_step && vd_read_q;
+      end
+      StIota: begin
+        data_ready[PortSrc] = iota_step && iota_src_pop;
+        data_ready[PortOld] = iota_step && vd_read_q;
+      end
+      StGather: begin
+        data_ready[PortSrc] = gather_src_ready;
+        data_ready[PortOld] = gather_aux_ready;
+      end
       default: ;
     endcase
   end
@@ -721,13 +787,16 @@ module ncv_perm
       fold_q             <= '0;
       acc_poison_q       <= 1'b0;
       mask_beat_q        <= '0;
+      found_q            <= 1'b0;
+      count_q            <= '0;
+      first_q            <= '0;
+      unit_poison_q      <= 1'b0;
+      use_scalar_q       <= 1'b0;
+      vs2_preg_q         <= '0;
+      vd_old_preg_q      <= '0;
       scalar_result_q    <= '0;
       scalar_valid_q     <= 1'b0;
-      src_jobs_q         <= '0;
-      old_jobs_q         <= '0;
     end else begin
-      src_jobs_q <= src_jobs_d;
-      old_jobs_q <= old_jobs_d;
 
       if (abort) begin
         state_q <= StIdle;
@@ -763,8 +832,21 @@ module ncv_perm
               mask_beat_q        <= '0;
               scalar_valid_q     <= 1'b0;
               acc_q              <= '0;
-              if (uop_i.uop.masked) begin
+              found_q            <= 1'b0;
+              count_q            <= '0;
+              first_q            <= '0;
+              unit_poison_q      <= 1'b0;
+              use_scalar_q       <= uop_i.uop.use_scalar;
+              vs2_preg_q         <= uop_i.vs2_preg;
+              vd_old_preg_q      <= uop_i.vd_old_preg;
+              if (uop_loads_mask) begin
                 state_q <= StMask;
+              end else if (uop_mask_bits) begin
+                state_q <= StMaskBits;
+              end else if (uop_iota) begin
+                state_q <= StIota;
+              end else if (uop_gather) begin
+                state_q <= StGather;
               end else if (uop_reduction) begin
                 state_q <= StRedInit;
               end else if (uop_to_scalar) begin
@@ -790,6 +872,12 @@ module ncv_perm
               if (mask_beat_q[0]) begin
                 if (is_reduction) begin
                   state_q <= StRedInit;
+                end else if (is_mask_bits) begin
+                  state_q <= StMaskBits;
+                end else if (is_iota) begin
+                  state_q <= StIota;
+                end else if (is_gather) begin
+                  state_q <= StGather;
                 end else begin
                   state_q <= StSlidePrime;
                 end
@@ -893,6 +981,42 @@ module ncv_perm
             end
           end
 
+          StMaskBits: begin
+            if (bits_step) begin
+              found_q  <= bits_found;
+              count_q  <= count_q + vl_t'(bits_count);
+              poison_q <= poison_q || bits_consumed || (is_mask_dest && (|out_poison));
+              if (bits_first_valid && !found_q) begin
+                first_q <= {beat_q[0], bits_first_index};
+              end
+              beat_q <= beat_q + 1'b1;
+              if (beat_q == last_beat_q) begin
+                scalar_valid_q <= !is_mask_dest;
+                state_q        <= StDone;
+              end
+            end
+          end
+
+          StIota: begin
+            if (iota_step) begin
+              count_q <= iota_count;
+              unit_poison_q <= unit_poison_q || iota_src_poison;
+              poison_q      <= poison_q || iota_src_poison || (|out_poison) ||
+                               (|(byte_mask_poison & ~byte_prestart & ~byte_tail));
+              beat_q <= beat_q + 1'b1;
+              if (beat_q == last_beat_q) begin
+                state_q <= StDone;
+              end
+            end
+          end
+
+          StGather: begin
+            if (gather_done) begin
+              poison_q <= poison_q || gather_poison;
+              state_q  <= StDone;
+            end
+          end
+
           StDone: begin
             if (wr_count == '0) begin
               state_q <= StIdle;
@@ -918,6 +1042,11 @@ module ncv_perm
     status_d.cause        = poison_q ? CauseHwError : CauseNone;
     status_d.scalar_valid = scalar_valid_q;
     status_d.scalar       = scalar_result_q;
+    if (op_q == PermCpop) begin
+      status_d.scalar = xlen_t'(count_q);
+    end else if (op_q == PermFirst) begin
+      status_d.scalar = found_q ? xlen_t'(first_q) : '1;
+    end
   end
 
   assign status_valid_o = status_fire;
@@ -939,7 +1068,9 @@ module ncv_perm
     accept |-> perm_op_e'(uop_i.uop.op) inside {PermSlideup, PermSlidedown, PermSlide1up,
         PermSlide1down, PermFslide1up, PermFslide1down, PermMvXS, PermMvSX, PermFmvFS,
         PermFmvSF, PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu, PermRedmin,
-        PermRedmaxu, PermRedmax, PermWredsumu, PermWredsum}
+        PermRedmaxu, PermRedmax, PermWredsumu, PermWredsum, PermMand, PermMnand, PermMandn,
+        PermMxor, PermMor, PermMnor, PermMorn, PermMxnor, PermCpop, PermFirst, PermMsbf, PermMsif,
+        PermMsof, PermIota, PermId, PermRgather, PermRgatherei16, PermCompress}
   );
 
   write_in_order_a :

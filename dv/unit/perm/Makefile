@@ -1,0 +1,45 @@
+# ============================================================================
+# Makefile
+# Random instruction test of the permutation unit
+# ============================================================================
+
+REPO       ?= $(abspath ../../..)
+PERM_BUILD ?= $(REPO)/build/perm
+RTL        := $(REPO)/rtl
+JOBS       ?= 2
+
+SOURCES := $(RTL)/ncv_pkg.sv $(RTL)/ncv_fifo.sv $(RTL)/ncv_perm_rdstream.sv $(RTL)/ncv_perm_jobs.sv \
+           $(RTL)/ncv_perm_xbar.sv $(RTL)/ncv_perm_redalu.sv $(RTL)/ncv_perm_reduce.sv $(RTL)/ncv_perm_mask.sv \
+           $(RTL)/ncv_perm_iota.sv $(RTL)/ncv_perm_gather.sv $(RTL)/ncv_perm.sv \
+           perm_model_pkg.sv perm_tb.sv
+
+VERILATOR_FLAGS := --binary --timing -j $(JOBS) --assert -Wall -Wno-fatal -Wno-UNUSEDSIGNAL \
+                   -Wno-UNUSEDPARAM -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique
+
+SIM := $(PERM_BUILD)/Vperm_tb
+
+# Each run is seeded, so a failure is reproduced by its plusargs
+RUN_mask        := +ops=mask +seed=1 +count=2000
+RUN_gather      := +ops=gather +seed=2 +count=2000
+RUN_slide       := +ops=slide +seed=3 +count=1500
+RUN_reduce      := +ops=reduce +seed=4 +count=1500
+RUN_flush       := +ops=all +seed=5 +count=3000 +flush=10
+RUN_gatherflush := +ops=gather +seed=7 +count=1500 +flush=30
+RUN_slow        := +ops=all +seed=8 +count=1500 +grant=15 +ready=20
+RUN_fullrate    := +ops=all +seed=6 +count=2000 +grant=100 +full_rate
+
+RUNS := mask gather slide reduce flush gatherflush slow fullrate
+
+.PHONY: test build $(addprefix run-,$(RUNS))
+
+test: $(addprefix run-,$(RUNS))
+
+build: $(SIM)
+
+$(addprefix run-,$(RUNS)): run-%: $(SIM)
+	$(SIM) $(RUN_$*)
+
+$(SIM): $(SOURCES)
+	mkdir -p $(PERM_BUILD)
+	verilator $(VERILATOR_FLAGS) --top-module perm_tb -Mdir $(PERM_BUILD) -o Vperm_tb \
+	  $(SOURCES) > $(PERM_BUILD)/build.log 2>&1 || (cat $(PERM_BUILD)/build.log; exit 1)
