@@ -70,7 +70,7 @@ SIM_DIR    := $(BUILD)/sim
 SIM_BIN    := $(SIM_DIR)/Vncv_tb
 HARNESS    := $(filter-out dv/harness/spike_model_check.cpp,$(wildcard dv/harness/*.cpp)) \
               $(wildcard dv/harness/*.h)
-VFLAGS     := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS     := --cc --exe --build -j $(JOBS) --assert --vpi -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -O2 \
               -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/$(MODEL_DIR) -I$(CURDIR)/dv/harness -I$(CURDIR)/sw"
 
@@ -138,7 +138,7 @@ sim: $(SIM_BIN)
 venv: $(PYTHON)
 
 $(PYTHON):
-	/usr/bin/python3 -m venv $(BUILD)/venv
+	python3 -m venv $(BUILD)/venv
 	$(BUILD)/venv/bin/pip install -q --disable-pip-version-check softfloatpy spike
 
 test: $(BUILD)/model/test_model $(BUILD)/model/fp_check $(BUILD)/model/spike_model_check | $(PYTHON)
