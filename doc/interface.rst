@@ -498,8 +498,8 @@ The RAS block is an APB slave with 32-bit data. An access may start in the
 first cycle after ``rst_ni`` is released. PREADY stays low during the two
 cycles of the reset synchronizer, which adds wait states to such an access.
 After that every access takes two cycles (no wait states), and an access to
-an unmapped address returns PSLVERR. The register map is given in
-the RAS register table of this specification and in the C header
+an unmapped address returns PSLVERR. The register map, the error classes and
+the log are specified in the RAS Registers specification and in the C header
 ``sw/ncv_ras_regs.h``.
 
 10 Interrupt and memory idle

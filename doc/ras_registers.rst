@@ -9,10 +9,11 @@ The RAS block is an APB slave with 32-bit registers at word-aligned offsets
 in a 4 KiB window. It counts and logs the errors that the register file and
 the memory engines report, holds the watchdog limit of the memory engines and
 drives the level interrupt ``ras_irq_o``. Every access completes in two cycles
-(setup and access) without wait states, and the first access may start in the
-first cycle after reset. Read data is sampled in the setup phase. A write takes
-effect at the end of the access phase and honours ``PSTRB``. ``PPROT`` is
-ignored.
+(setup and access) without wait states. The first access may start in the
+first cycle after ``rst_ni`` is released, and ``PREADY`` stays low during the
+two cycles of the reset synchronizer. Read data is taken in the access phase.
+A write takes effect at the end of the access phase and honours ``PSTRB``.
+``PPROT`` is ignored.
 
 An access to an offset that is not listed below, or to an address that is not
 word-aligned, completes with ``PSLVERR`` asserted, reads as zero and changes
