@@ -152,7 +152,7 @@ set.
 
 Events are registered on entry. An event presented by a unit in cycle t is
 counted, sets its status bit and is logged at the end of cycle t + 1. It is
-therefore seen by a read whose setup phase is in cycle t + 2 or later, and
+therefore seen by a read whose access phase is in cycle t + 2 or later, and
 ``ras_irq_o`` rises in cycle t + 2.
 
 5 First-error log
@@ -205,7 +205,7 @@ meet in one cycle, or where events meet each other.
      - The log is cleared and the event is captured
    * - Several events in one cycle with VALID clear
      - The event on the lowest-numbered port is captured and OVERFLOW is set
-   * - Read of a register that an event changes in the setup cycle
+   * - Read of a register that an event changes at the end of the access cycle
      - The read returns the value before the change
 
 7 Verification
