@@ -31,7 +31,7 @@ WAIVERS    := dv/lint/waivers.vlt
 UNIT_TESTS := $(patsubst dv/unit/%/Makefile,unit-%,$(wildcard dv/unit/*/Makefile))
 -include $(wildcard dv/unit/*/test.mk)
 ifneq ($(wildcard dv/unit/fpu/test.mk),)
-UNIT_TESTS += test-fpu-fma
+UNIT_TESTS += test-fpu-fma test-fpu-unit
 endif
 
 .PHONY: unit-%
@@ -153,3 +153,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)/model $(BUILD)/sim $(BUILD)/elab
+
+# Synthesis and layout, outside CI
+include syn/syn.mk

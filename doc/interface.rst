@@ -247,9 +247,6 @@ The following instructions are decoded but their execution is not built in
 this release. They complete with cause 2 (illegal instruction) and have no
 other effect.
 
-* FP: ``vfdiv``, ``vfrdiv``, ``vfsqrt``, ``vfmin``, ``vfmax``, the sign
-  injections, the compares, ``vfclass``, ``vfmerge``, ``vfmv.v.f``, every
-  conversion, ``vfrec7`` and ``vfrsqrt7``.
 * Reductions: the FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``,
   ``vfredmax``, ``vfwredusum`` and ``vfwredosum``).
 * Memory: strided, indexed and segment forms and fault-only-first loads.

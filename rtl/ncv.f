@@ -1,4 +1,5 @@
 rtl/ncv_pkg.sv
+rtl/ncv_fpu_cvt_pkg.sv
 rtl/ncv_dispatch_pkg.sv
 rtl/ncv_ialu_pkg.sv
 rtl/ncv_issue_pkg.sv
@@ -46,6 +47,16 @@ rtl/ncv_fpu_fma_norm.sv
 rtl/ncv_fpu_fma_round.sv
 rtl/ncv_fpu_fma_path.sv
 rtl/ncv_fpu_fma.sv
+rtl/ncv_fpu_misc_rec7.sv
+rtl/ncv_fpu_misc_rsqrt7.sv
+rtl/ncv_fpu_misc_elem.sv
+rtl/ncv_fpu_misc.sv
+rtl/ncv_fpu_cvt_slot.sv
+rtl/ncv_fpu_cvt.sv
+rtl/ncv_fpu_divsqrt_prep.sv
+rtl/ncv_fpu_divsqrt_step.sv
+rtl/ncv_fpu_divsqrt_round.sv
+rtl/ncv_fpu_divsqrt.sv
 rtl/ncv_fpu.sv
 rtl/ncv_fifo.sv
 rtl/ncv_perm_rdstream.sv

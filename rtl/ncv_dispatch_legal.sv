@@ -261,10 +261,7 @@ module ncv_dispatch_legal
   always_comb begin
     unique case (info_i.fu)
       FuFpu: begin
-        built = fpu_op_e'(info_i.op) inside {FpuAdd, FpuSub, FpuRsub, FpuMul, FpuMacc, FpuNmacc,
-                                             FpuMsac, FpuNmsac, FpuMadd, FpuNmadd, FpuMsub,
-                                             FpuNmsub, FpuWadd, FpuWsub, FpuWmul, FpuWmacc,
-                                             FpuWnmacc, FpuWmsac, FpuWnmsac};
+        built = 1'b1;
       end
       FuPerm: begin
         built = perm_op_e'(info_i.op) inside {PermSlideup, PermSlidedown, PermSlide1up,

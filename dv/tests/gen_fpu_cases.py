@@ -297,7 +297,7 @@ FMA_OPS = {
 }
 
 # Ops the unit does not execute: (name, mask destination)
-OTHER_OPS = [("Div", False), ("Sqrt", False), ("Mfeq", True)]
+OTHER_OPS = []
 
 VLEN = 512
 BEAT = 256

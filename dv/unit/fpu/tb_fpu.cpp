@@ -19,11 +19,18 @@
 
 namespace {
 
-// fpu_op_e in package order, as far as the vectors use it
+// fpu_op_e in package order
 const char* const kOpNames[] = {
-    "Add",   "Sub",    "Rsub",  "Mul",    "Macc",  "Nmacc", "Msac",   "Nmsac", "Madd", "Nmadd",
-    "Msub",  "Nmsub",  "Wadd",  "Wsub",   "Wmul",  "Wmacc", "Wnmacc", "Wmsac", "Wnmsac", "Div",
-    "Rdiv",  "Sqrt",   "Min",   "Max",    "Sgnj",  "Sgnjn", "Sgnjx",  "Mfeq"};
+    "Add",        "Sub",       "Rsub",       "Mul",         "Macc",       "Nmacc",
+    "Msac",       "Nmsac",     "Madd",       "Nmadd",       "Msub",       "Nmsub",
+    "Wadd",       "Wsub",      "Wmul",       "Wmacc",       "Wnmacc",     "Wmsac",
+    "Wnmsac",     "Div",       "Rdiv",       "Sqrt",        "Min",        "Max",
+    "Sgnj",       "Sgnjn",     "Sgnjx",      "Mfeq",        "Mfne",       "Mflt",
+    "Mfle",       "Mfgt",      "Mfge",       "Class",       "Merge",      "Mv",
+    "CvtXuF",     "CvtXF",     "CvtFXu",     "CvtFX",       "CvtRtzXuF",  "CvtRtzXF",
+    "WcvtXuF",    "WcvtXF",    "WcvtFXu",    "WcvtFX",      "WcvtFF",     "WcvtRtzXuF",
+    "WcvtRtzXF",  "NcvtXuF",   "NcvtXF",     "NcvtFXu",     "NcvtFX",     "NcvtFF",
+    "NcvtRodFF",  "NcvtRtzXuF", "NcvtRtzXF", "Rec7",        "Rsqrt7"};
 
 constexpr int kRobIds = 64;
 constexpr int kWords = 8;  // 32-bit words of a beat
@@ -296,6 +303,12 @@ int main(int argc, char** argv) {
   dut->rst_ni = 1;
 
   const long cycle_limit = 200000;
+
+  // A beat refused this long means the unit has hung. Random kills would
+  // otherwise discard the refused instruction and hide the hang. The limit
+  // covers an FP64 divide beat behind a full result queue at 30% ready.
+  const long stall_limit = 400;
+  long stalled = 0;
   while (send_insn < insns.size() || !started.empty()) {
     if (++cycle > cycle_limit) {
       std::fprintf(stderr, "watchdog: stuck at cycle %ld with %zu instructions open\n", cycle,
@@ -423,13 +436,20 @@ int main(int argc, char** argv) {
     if (send) {
       if (dut->beat_ready_o) {
         holding = false;
+        stalled = 0;
         if (++send_beat == insns[send_insn].beats.size()) {
           send_insn++;
           send_beat = 0;
         }
       } else {
         holding = true;
+        if (++stalled == stall_limit) {
+          std::fprintf(stderr, "cycle %ld: beat refused for %ld cycles\n", cycle, stall_limit);
+          failed++;
+        }
       }
+    } else if (!holding) {
+      stalled = 0;
     }
 
     dut->clk_i = 1;

@@ -11,6 +11,7 @@ FPU_CASES    := $(sort $(wildcard dv/tests/cases/fpu_fma_*.txt))
 FPU_SEED     ?= 1
 
 $(FPU_BUILD)/Vtb_fpu_fma: $(FPU_RTL) dv/unit/fpu/tb_fpu_fma.sv dv/unit/fpu/tb_fpu_fma.cpp
+	mkdir -p $(FPU_BUILD)
 	verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal --top-module tb_fpu_fma \
 	  -Mdir $(FPU_BUILD) -o Vtb_fpu_fma \
 	  $(FPU_RTL) dv/unit/fpu/tb_fpu_fma.sv $(CURDIR)/dv/unit/fpu/tb_fpu_fma.cpp
@@ -19,12 +20,19 @@ $(FPU_BUILD)/Vtb_fpu_fma: $(FPU_RTL) dv/unit/fpu/tb_fpu_fma.sv dv/unit/fpu/tb_fp
 test-fpu-fma: $(FPU_BUILD)/Vtb_fpu_fma
 	$(FPU_BUILD)/Vtb_fpu_fma +seed=$(FPU_SEED) $(FPU_CASES)
 
-# ncv_fpu with whole instructions, backpressure, kills and a reset
-FPU_UNIT_RTL := rtl/ncv_pkg.sv rtl/ncv_fpu_lzc.sv rtl/ncv_fpu_widen.sv rtl/ncv_fpu_prep.sv \
-                $(filter-out rtl/ncv_fpu_lzc.sv,$(FPU_RTL)) rtl/ncv_fpu.sv
+# ncv_fpu with whole instructions, backpressure, kills and a reset. The
+# fpu_unit_misc, fpu_unit_mixed and fpu_unit_divsqrt vectors come from
+# gen_fpu_unit_cases.py.
+FPU_UNIT_RTL := rtl/ncv_pkg.sv rtl/ncv_fpu_cvt_pkg.sv rtl/ncv_fpu_lzc.sv rtl/ncv_fpu_widen.sv \
+                rtl/ncv_fpu_prep.sv $(filter-out rtl/ncv_fpu_lzc.sv,$(FPU_RTL)) \
+                rtl/ncv_fpu_misc_rec7.sv rtl/ncv_fpu_misc_rsqrt7.sv rtl/ncv_fpu_misc_elem.sv \
+                rtl/ncv_fpu_misc.sv rtl/ncv_fpu_cvt_slot.sv rtl/ncv_fpu_cvt.sv \
+                rtl/ncv_fpu_divsqrt_prep.sv rtl/ncv_fpu_divsqrt_step.sv rtl/ncv_fpu_divsqrt_round.sv \
+                rtl/ncv_fpu_divsqrt.sv rtl/ncv_fpu.sv
 FPU_UNIT_CASES := $(sort $(wildcard dv/tests/cases/fpu_unit_*.txt))
 
 $(FPU_BUILD)/Vtb_fpu: $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv dv/unit/fpu/tb_fpu.cpp
+	mkdir -p $(FPU_BUILD)/unit
 	verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM --top-module tb_fpu \
 	  -Mdir $(FPU_BUILD)/unit -o ../Vtb_fpu \
 	  $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv $(CURDIR)/dv/unit/fpu/tb_fpu.cpp
@@ -34,5 +42,11 @@ test-fpu-unit: $(FPU_BUILD)/Vtb_fpu
 	$(FPU_BUILD)/Vtb_fpu +seed=$(FPU_SEED) $(FPU_UNIT_CASES)
 	$(FPU_BUILD)/Vtb_fpu +seed=2 +ready=30 +kill=20 $(FPU_UNIT_CASES)
 	$(FPU_BUILD)/Vtb_fpu +seed=3 +ready=90 +reset_at=300 $(FPU_UNIT_CASES)
+	$(FPU_BUILD)/Vtb_fpu +seed=4 +ready=70 +kill=2 $(FPU_UNIT_CASES)
 
-test-fpu: test-fpu-fma test-fpu-unit
+# Compare, sign, class, estimate and convert lanes on their own
+.PHONY: test-fpu-lanes
+test-fpu-lanes:
+	$(MAKE) -C dv/unit/fpu_misc test BUILD_DIR=$(abspath $(FPU_BUILD))/lanes
+
+test-fpu: test-fpu-fma test-fpu-lanes test-fpu-unit
