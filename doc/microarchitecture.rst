@@ -185,6 +185,41 @@ timing-critical and is served by the VRF write bypass, which returns a beat
 written in cycle t to a read granted in cycle t. A path with TL >= 1 is normal
 and reads the bank.
 
+A write accepted by a bank in cycle t is written and broadcast in cycle
+t + 1. The scoreboard counts the broadcast in its own cycle, so a stream that
+waits for that beat requests it in cycle t + 1 and is served by the bypass.
+A waiting queue entry wakes and is selected in the broadcast cycle and reads
+its first beat one cycle later. The following table gives the resulting TL
+for every producer and consumer. The same values hold at LMUL 1 and at
+LMUL 2 or more, because every pipe writes and reads one beat per cycle once
+it runs. The write bypass is the only forward. There is no pipe-to-pipe
+forwarding network.
+
+.. list-table:: Tolerable latency by producer and consumer
+   :header-rows: 1
+
+   * - Producer
+     - Consumer
+     - TL, first beat
+     - TL, later beats
+     - Class
+   * - ALU, MUL, FMA, FP misc, PERM, load read-out, writing one beat per cycle
+     - ALU, MUL, FPU sequencer or store-data sequencer
+     - 1
+     - 1
+     - normal
+   * - The same producers after a gap in their writes (result queue full,
+       memory latency, divider)
+     - ALU, MUL, FPU sequencer or store-data sequencer
+     - 1
+     - 0 for the beat written while the stream waits, below 0 before it
+     - timing-critical (bypass), non-causal (stall)
+   * - Any producer
+     - PERM, address unit (whole sources)
+     - 1 or more after the last beat
+     - 1 or more
+     - normal
+
 5 Register file
 ===============
 
@@ -244,12 +279,29 @@ The other figures are the planning estimates.
      - iterative
    * - FMA
      - multiply/FP
-     - 8.5
-     - 4
+     - 10.29 (measured)
+     - 5
+   * - FP misc and converts
+     - multiply/FP
+     - 1.02 and 2.58 (measured)
+     - 1 and 2, delayed to the FMA depth
+   * - FP divide and square root
+     - multiply/FP
+     - iterative
+     - 17 cycles per FP64 element, 19 per FP32 pair
    * - PERM
      - permute
      - 1.8
      - 1 per beat, plus the reduction fold
+
+The FMA needs five stages by the inequality (10.29 / 2.2 = 4.7) and has
+them, plus a decode stage ahead and a merge stage behind. The compare,
+min/max, sign, class and estimate lane needs one stage and the convert lane
+two, but both results ride a delay line to the FMA depth, so every
+pipelined FP instruction leaves the pipe in order after the same number of
+cycles. The divide and square-root lane uses a radix-4 recurrence with two
+steps per cycle. While a divide beat is in flight no other FP beat enters
+the pipe.
 
 The inequality allows one fixed-point stage and two multiplier stages. The
 fixed-point path keeps two stages, because its 2.19 ns leaves no room for the
