@@ -17,91 +17,62 @@ The following table lists the failing tests and the reason for each.
 
    * - Test
      - Reason
-   * - ``vle64_single``
-     - The write engine assertion a_w_before_b fails on a legal B response while
-       the final register dump is written.
-   * - ``copy_m8``
-     - The write engine assertion a_w_before_b fails on a legal B response.
-   * - ``vl_zero_vstart``
-     - vcpop.m and vfirst.m complete as illegal instructions, because the mask
-       operations are not yet built.
-   * - ``random_int_s1``
-     - Permutation and mask encodings that are not yet built complete as illegal
-       instructions.
-   * - ``random_int_s2``
-     - Permutation and mask encodings that are not yet built complete as illegal
-       instructions.
-   * - ``random_alu_s1``
-     - From this random initial state the dispatch assertion a_no_output_in_reset
-       fails at the first edge in reset. From a zero state, vnsra.wv at SEW 8 and
-       LMUL 1/4 never completes.
-   * - ``random_alu_s2``
-     - vssubu.vv at SEW 16 and LMUL 1/2 reports vxsat where the model has none, and
-       a later vmv.x.s of v0 differs.
-   * - ``random_perm_s1``
-     - The dispatch assertion a_no_output_in_reset fails at the first edge in reset
-       from this random initial state, and mask encodings are not yet built.
-   * - ``random_fp_s1``
-     - FP encodings whose units are not yet built complete as illegal instructions.
    * - ``random_mem_s1``
-     - Strided, indexed, segment, mask and fault-only-first accesses complete as
-       illegal instructions, because they are not yet built.
+     - After a strided load completes with cause 2 (not built) and is
+       committed, the ROB assertion on status or write-back for an entry
+       outside the window fails two cycles later.
    * - ``random_mem_s2``
-     - As random_mem_s1.
-   * - ``random_spec_s1``
-     - As random_mem_s1.
+     - As random_mem_s1, after a strided store completes with cause 2 and is
+       committed.
    * - ``random_spec_s2``
-     - The dispatch assertion a_no_output_in_reset fails at the first edge in reset
-       from this random initial state.
-   * - ``fault_first``
-     - vle64ff.v completes as an illegal instruction (fault-only-first not yet
-       built).
+     - In the cycle after a kill-all with loads in flight, the memory assertion
+       a_lsu_stable fails (the address unit withdraws a transfer).
    * - ``axi_errors``
      - After an SLVERR beat the read-out assertion a_beats_once fails.
-   * - ``policy_lmul8``
-     - The skid assertion a_no_ready_in_reset fails at the first edge in reset from
-       this random initial state, and indexed accesses are not yet built.
-   * - ``scatter_repeat``
-     - The dispatch assertion a_no_output_in_reset fails at the first edge in
-       reset, and ordered scatters are not yet built.
-   * - ``watchdog``
-     - The read time-out, quarantine and interrupt are seen, then the write engine
-       assertion a_w_before_b fails during the register dump.
    * - ``kill_gather``
-     - Indexed loads complete as illegal instructions, so no gather is in flight at
-       the kill.
-   * - ``reset_traffic``
-     - Segment loads complete as illegal instructions.
+     - Indexed loads complete with cause 2 (not built), so no gather is in
+       flight at the kill.
    * - ``spike_gather_sum``
-     - vluxei64.v completes as an illegal instruction.
+     - vluxei64.v completes with cause 2 (not built) where Spike executes it.
    * - ``spike_transpose``
-     - The skid assertion a_no_ready_in_reset fails at the first edge in reset, and
-       strided accesses are not yet built.
+     - Strided accesses complete with cause 2 (not built) where Spike executes
+       them.
    * - ``spike_segment``
-     - Segment loads complete as illegal instructions.
-   * - ``spike_compress``
-     - vcompress.vm completes as an illegal instruction.
+     - Segment loads complete with cause 2 (not built) where Spike executes
+       them.
    * - ``spike_reductions``
      - vmv.x.s after vwredsum.vs returns 0xffffffffffff5156 where Spike and the
        model give 0x5156.
    * - ``spike_strlen``
-     - vle8ff.v completes as an illegal instruction.
+     - vle8ff.v completes with cause 2 (not built) where Spike executes it.
    * - ``bw_vle64``
-     - Measured 88.1 % of 32 B per cycle against the 90 % target (581 cycles for 16
-       KiB), then a_w_before_b fails during the register dump.
-   * - ``bw_vse64``
-     - The skid assertion a_no_ready_in_reset fails at the first edge in reset from
-       this random initial state.
+     - Measured 88.3 % of 32 B per cycle against the 90 % target (580 cycles
+       for 16 KiB up to the last VRF write).
    * - ``kill_latency``
-     - Strided loads complete as illegal instructions, so no reads are outstanding
-       at the kill and the figure is not measured.
+     - With 19 page-crossing vle64.v loads in flight, the read-out assertion
+       a_hdr_room (load header pushed into a full table) fails before 48 reads
+       are outstanding, so the figure is not measured.
+   * - ``fma_chain``
+     - Measured 78.5 % of four FP64 FMAs per cycle against the 90 % target (815
+       cycles for 40 vfmacc.vv at LMUL 8 up to the last VRF write).
+   * - ``gather``
+     - vluxei64.v completes with cause 2 (not built), then the read-out
+       assertion a_beats_once fails.
 
 2 Features not yet verified
 ===========================
 
 The reference model does not execute the unordered FP sums (vfredusum and
 vfwredusum), because their addition order is not yet stated in the
-specification, so the random FP test leaves them out. Register-file bit flips
-are not injected, because the macro models have no injection hook yet, so the
-SECDED cases (single-bit correction, a double-bit error in a source of a chained
-instruction) have no top-level test.
+specification. They are not built either and are checked only for their
+cause 2 completion.
+
+The tests ``fault_first``, ``policy_lmul8`` and ``scatter_repeat`` pass, but
+the accesses they aim at (fault-only-first, indexed and ordered-scatter) are
+not built and complete with cause 2. Their cover points are therefore not
+yet reached. The kill-all path that withdraws a waiting dispatch was not hit
+in ``random_spec_s1``.
+
+The host model does not commit in the cycle of a resolve, because the
+interface does not yet order a resolve against a commit of the tag's opener
+in one cycle. The plusarg ``+resolve_commit_same`` allows it.

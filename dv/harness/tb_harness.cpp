@@ -94,7 +94,9 @@ Harness::Harness(int argc, char **argv, uint64_t seed)
     else if (std::strncmp(argv[k], "+commit_same=", 13) == 0) commit_same_override = std::atof(argv[k] + 13);
     else if (std::strncmp(argv[k], "+apb_delay=", 11) == 0) apb_delay = unsigned(std::atoi(argv[k] + 11));
     else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
+    else if (std::strcmp(argv[k], "+resolve_commit_same") == 0) resolve_commit_same = true;
   top_.reset(new Vncv_tb(context_.get()));
+  model.trap_unbuilt = true;
   model_memory.on_write = [this](uint64_t paddr, uint8_t value) {
     pending_bytes_[paddr].push_back(PendingByte{current_seq_, value, current_unordered_});
     pending_byte_count_++;
@@ -212,6 +214,7 @@ void Harness::reset(unsigned cycles, bool with_axi) {
   ncv::AgnosticPolicy policy = model.policy;
   model                      = ncv::Model();
   model.policy               = policy;
+  model.trap_unbuilt         = true;
 
   top_->rst_ni     = 1;
   top_->axi_rst_ni = 1;
@@ -299,16 +302,16 @@ void Harness::host_drive() {
     return;
   }
 
-  // Branch events and kills; no completion is taken in a kill cycle, so a
-  // completion can never belong to an instruction killed in its own cycle
+  // Branch events and kills
   bool killing = false;
+  resolving_   = false;
   if (inject) {
     top_->kill_valid_i = 1;
     top_->kill_all_i   = inject->kill_all;
     top_->kill_tag_i   = inject->tag;
     killing            = true;
   } else if (host.kill_all_rate > 0 && rng.chance(host.kill_all_rate) && !records_.empty() &&
-             !dispatch_pending_) {
+             !(dispatch_pending_ && (pending_wrong_ || (pending_tags_ | forced_tags_)))) {
     inject             = Injection{false, true, 0};
     top_->kill_valid_i = 1;
     top_->kill_all_i   = 1;
@@ -329,12 +332,13 @@ void Harness::host_drive() {
       } else {
         top_->resolve_valid_i = 1;
         top_->resolve_tag_i   = branch.tag;
+        resolving_ = true;
+        if (verbose) std::printf("%8llu resolve tag %u\n", (unsigned long long)cycle_, branch.tag);
         branches_.erase(branches_.begin() + long(k));
       }
       break;
     }
   }
-  if (killing) cmpl_ready_now_ = false;
   top_->cmpl_ready_i = cmpl_ready_now_;
 
   // Dispatch stops once an instruction that discards younger ones has been
@@ -352,8 +356,9 @@ void Harness::host_drive() {
       !(killing && inject && inject->kill_all) && !rng.chance(host.dispatch_gap)) {
     bool can_dispatch = wrong_path_mode_ ? (wrong_left_ > 0 && wrong_path)
                                          : next_prog_ < program.size();
-    if (can_dispatch && !wrong_path_mode_ && host.branch_rate > 0 && branches_.size() < 4 &&
-        rng.chance(host.branch_rate)) {
+    // No branch opens in a kill cycle, because the kill would drop its record
+    if (can_dispatch && !wrong_path_mode_ && !killing && host.branch_rate > 0 &&
+        branches_.size() < 4 && rng.chance(host.branch_rate)) {
       unsigned used = 0;
       for (const Branch &branch : branches_) used |= 1u << branch.tag;
       for (unsigned tag = 0; tag < 4; tag++) {
@@ -412,6 +417,11 @@ void Harness::host_decide_commit() {
                                         oldest.completion.hw_err);
   if (inject && flush_type) blocked = true;
 
+  // No commit in a resolve cycle unless +resolve_commit_same is given,
+  // because a resolve and a commit of the tag's opener in one cycle have
+  // no defined outcome yet.
+  if (resolving_ && !resolve_commit_same) blocked = true;
+
 
   if (!blocked) {
     if (oldest.reported && cycle_ >= oldest.commit_at) {
@@ -457,6 +467,8 @@ void Harness::sample_and_update() {
     std::printf("%8llu commit rob %u\n", (unsigned long long)cycle_, records_.front().rob);
   bool kill_now = inject.has_value() && !in_reset_;
   Injection kill = kill_now ? *inject : Injection{};
+
+  if (on_sample && !in_reset_) on_sample();
 
   axi_update();
   mmu_update();
@@ -506,7 +518,22 @@ void Harness::sample_and_update() {
     last_progress_ = cycle_;
   }
 
+  // A completion in the kill cycle must belong to a surviving instruction,
+  // which the discard above has already left as the oldest unreported one
   if (completed) on_completion(completion);
+
+  // A dispatch still waiting after a kill-all is withdrawn. One taken in the
+  // kill cycle survives, so the host continues after it and the discarded
+  // instructions before it are skipped.
+  if (kill_now && kill.kill_all && dispatch_pending_ && !pending_wrong_) {
+    if (dispatched) {
+      next_prog_ = size_t(pending_prog_) + 1;
+    } else {
+      dispatch_pending_ = false;
+      pending_tags_     = 0;
+      withdrawn_++;
+    }
+  }
 
   if (dispatched) {
     Record record;
@@ -599,11 +626,7 @@ void Harness::compare_completion(const Record &record, const ncv::Completion &ex
     checker.expect(seen.cause == expected.cause, cycle_,
                    prefix + "cause " + std::to_string(seen.cause) + ", expected " +
                        std::to_string(expected.cause));
-    // The vstart of an illegal-instruction completion is left open: the
-    // unchanged CSR value and 0 are both accepted
-    bool vstart_ok = seen.vstart == expected.vstart ||
-                     (expected.cause == ncv::CAUSE_ILLEGAL_INSN && seen.vstart == 0);
-    checker.expect(vstart_ok, cycle_,
+    checker.expect(seen.vstart == expected.vstart, cycle_,
                    prefix + "vstart " + std::to_string(seen.vstart) + ", expected " +
                        std::to_string(expected.vstart));
   } else if (!seen.exc) {
@@ -640,7 +663,19 @@ void Harness::commit_oldest() {
   current_seq_         = record.seq;
   current_unordered_   = decoded.kind == ncv::Kind::Store && decoded.mop == 1;
   ncv::Completion expected = model.execute(record.request, model_memory);
-  compare_completion(record, expected);
+  bool hw_expected = record.prog >= 0 && hw_error_expected.count(size_t(record.prog));
+  if (hw_expected) {
+    const RtlCompletion &seen = record.completion;
+    checker.expect(seen.exc && seen.hw_err && seen.cause == ncv::CAUSE_HARDWARE_ERROR, cycle_,
+                   "program index " + std::to_string(record.prog) + ": exc " +
+                       std::to_string(seen.exc) + " hw_err " + std::to_string(seen.hw_err) +
+                       " cause " + std::to_string(seen.cause) + ", expected a hardware error");
+    expected = ncv::Completion();
+    expected.exception = true;
+    expected.cause     = ncv::CAUSE_HARDWARE_ERROR;
+  } else {
+    compare_completion(record, expected);
+  }
   if (record.prog >= 0) {
     restart_vstart_.erase(size_t(record.prog));
     if (after_commit && !expected.exception) after_commit(size_t(record.prog), expected);
@@ -666,7 +701,8 @@ void Harness::commit_oldest() {
 void Harness::handle_trap(const Record &record, const ncv::Completion &expected) {
   if (record.prog < 0) return;
   size_t prog = size_t(record.prog);
-  if (!expected.exception || expected.cause == ncv::CAUSE_ILLEGAL_INSN || expected.vl_trimmed) {
+  if (!expected.exception || expected.cause == ncv::CAUSE_ILLEGAL_INSN ||
+      expected.cause == ncv::CAUSE_HARDWARE_ERROR || expected.vl_trimmed) {
     next_prog_ = prog + 1;
     return;
   }
@@ -712,6 +748,12 @@ bool Harness::program_done() const {
 }
 
 bool Harness::ras_irq() const { return top_->ras_irq_o; }
+
+int Harness::rob_of(size_t prog) const {
+  for (const Record &record : records_)
+    if (record.prog == int(prog)) return int(record.rob);
+  return -1;
+}
 
 bool Harness::idle() const {
   return reads_.empty() && writes_.empty() && w_beats_.empty() && mmu_txns_.empty();

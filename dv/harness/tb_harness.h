@@ -10,6 +10,7 @@
 #include <map>
 #include <memory>
 #include <optional>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -155,6 +156,7 @@ class Harness {
   };
   std::optional<Injection> inject;
   unsigned                 committed_count() const { return committed_; }
+  unsigned                 withdrawn_count() const { return withdrawn_; }
   size_t                   next_program_index() const { return next_prog_; }
   void set_dispatch_tags(unsigned tags) { forced_tags_ = tags; }
 
@@ -172,11 +174,24 @@ class Harness {
   // +commit_same=P overrides the chance of a commit in the completion cycle
   double commit_same_override = -1.0;
 
+  // +resolve_commit_same allows a commit in the cycle of a resolve
+  bool resolve_commit_same = false;
+
   // +apb_delay=N delays the first APB access of reset_apb by N cycles
   unsigned apb_delay = 0;
 
   // Called after the model executes each committed program instruction
   std::function<void(size_t prog, const ncv::Completion &completion)> after_commit;
+
+  // Called in every cycle before the rising edge, with the inputs applied
+  std::function<void()> on_sample;
+
+  // Program indices that must complete with a hardware error (cause 19).
+  // Their destination is poisoned, so the model's copy is not compared.
+  std::set<size_t> hw_error_expected;
+
+  // ROB index of the record for a program index, -1 when none is in flight
+  int rob_of(size_t prog) const;
 
  private:
   struct Record;
@@ -216,6 +231,7 @@ class Harness {
   uint64_t                        next_seq_     = 0;
   unsigned                        next_rob_     = 0;
   unsigned                        committed_    = 0;
+  unsigned                        withdrawn_    = 0;
   uint64_t                        last_progress_ = 0;
   bool                            dispatch_pending_ = false;
   ncv::Request                    pending_request_;
@@ -224,6 +240,7 @@ class Harness {
   unsigned                        pending_tags_  = 0;
   std::map<size_t, uint64_t>      restart_vstart_;
   bool                            commit_now_   = false;
+  bool                            resolving_    = false;
   bool                            cmpl_ready_now_ = false;
   unsigned                        forced_tags_  = 0;
   bool                            wrong_path_mode_ = false;

@@ -7,11 +7,13 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <unordered_map>
 
 #include "ncv_encode.h"
 #include "ncv_ras_regs.h"
 #include "tb_harness.h"
 #include "tb_tests.h"
+#include "tb_vpi.h"
 
 namespace tb {
 
@@ -364,6 +366,12 @@ bool test_illegal(Harness &h) {
   ncv::Request frm = make(opv(0x00, FVV, 7, 2, 1), 64, 0, 8);
   frm.frm          = 6;
   h.program.push_back({frm});
+  ncv::Request move = make(opv(0x10, FVV, 10, 2, 0), 64, 0, 8);  // vfmv.f.s
+  move.frm          = 7;
+  h.program.push_back({move});
+  ncv::Request compare = make(opv(0x18, FVV, 11, 2, 1), 64, 0, 0);  // vmfeq at vl 0
+  compare.frm          = 5;
+  h.program.push_back({compare});
   h.program.push_back({make(opv(0x30, MVV, 2, 2, 1), 32, 0, 8)});     // widening overlap
   h.program.push_back({make(load(64, 8, 10), 8, 1, 8)});               // EMUL 16
   h.program.push_back({make(opv(0x00, IVV, 9, 2, 1), 64, 0, 8)});     // legal vadd
@@ -467,7 +475,9 @@ bool test_random_spec(Harness &h) {
     else random_memory(h, h.program, true);
   }
   dump_registers(h);
-  return finish(h);
+  bool passed = finish(h);
+  std::printf("dispatches withdrawn after a kill-all: %u\n", h.withdrawn_count());
+  return passed;
 }
 
 bool test_fault_first(Harness &h) {
@@ -549,21 +559,60 @@ void bandwidth_setup(Harness &h) {
   h.pages.map(kScratch, kScratch, 8192, PAGE_4K);
 }
 
+// The window ends at the last VRF write of the loaded data. Every 8-byte
+// chunk of the stream is random, so a lane word of the register file that
+// equals a chunk marks that chunk written.
 bool test_bw_vle64(Harness &h) {
+  VrfMacros   vrf;
+  std::string error = vrf.open();
+  if (!error.empty()) {
+    h.checker.fail(0, error);
+    return false;
+  }
   bandwidth_setup(h);
   std::vector<uint8_t> data(16384);
   for (auto &byte : data) byte = uint8_t(h.rng.next());
   h.preload(kStream, data);
+  std::unordered_map<uint64_t, size_t> chunks;
+  for (size_t k = 0; k < data.size() / 8; k++) {
+    uint64_t value = 0;
+    for (unsigned b = 0; b < 8; b++) value |= uint64_t(data[8 * k + b]) << (8 * b);
+    chunks[value] = k;
+  }
+  h.checker.expect(chunks.size() == data.size() / 8, 0, "stream chunks are not unique");
   for (unsigned k = 0; k < 32; k++)
     h.program.push_back({make(load(64, 8 * (k % 4), 10), 64, 3, 64, false, false, kStream + 512 * k)});
+
+  std::vector<uint64_t> written(chunks.size(), 0);
+  size_t                seen = 0;
+  h.on_sample = [&]() {
+    if (h.first_dispatch_cycle == 0 || seen == written.size()) return;
+    for (unsigned preg = 0; preg < VrfMacros::kPregs; preg++)
+      for (unsigned beat = 0; beat < VrfMacros::kBeats; beat++)
+        for (unsigned lane = 0; lane < VrfMacros::kLanes; lane++) {
+          auto it = chunks.find(vrf.read(preg, beat, lane).data);
+          if (it == chunks.end() || written[it->second]) continue;
+          written[it->second] = h.cycle() - 1;  // written at the previous edge
+          seen++;
+        }
+  };
   h.reset(8, true);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
   h.run_until_done();
-  uint64_t window = h.cmpl_cycles.size() == 32 ? h.cmpl_cycles[31] - h.dispatch_cycles[0] + 1 : 0;
+  h.on_sample = nullptr;
+
+  uint64_t last = 0;
+  for (uint64_t cycle : written) last = std::max(last, cycle);
+  h.checker.expect(seen == written.size(), h.cycle(),
+                   std::to_string(written.size() - seen) + " stream words never seen in the VRF");
+  uint64_t window = seen == written.size() ? last - h.dispatch_cycles[0] + 1 : 0;
   double   rate   = window ? 16384.0 / double(window) / 32.0 : 0.0;
   std::printf("TARGET vle64 LMUL 8 over 16 KiB: %llu cycles, %.1f%% of 32 B/cycle (target >= 90%%)\n",
               (unsigned long long)window, 100.0 * rate);
-  std::printf("       window ends at the last completion, which follows the last VRF write\n");
+  std::printf("       first dispatch at cycle %llu, last VRF write at cycle %llu, last completion "
+              "at cycle %llu\n",
+              (unsigned long long)h.dispatch_cycles[0], (unsigned long long)last,
+              (unsigned long long)h.cmpl_cycles.back());
   dump_registers(h);
   h.run_until_done();
   if (!h.checker.failed()) h.final_checks();
@@ -587,13 +636,20 @@ bool test_bw_vse64(Harness &h) {
   return !h.checker.failed();
 }
 
-// Kill to issue, measured at the ports as the extra completion latency of
-// the first correct-path vadd after a kill, over an idle baseline, plus the
-// three stages from dispatch to select
+// Kill to issue: cycles from the kill cycle to the cycle in which the first
+// correct-path instruction is selected from its queue (select_valid with its
+// ROB index). The correct-path vadd is dispatched in the kill cycle.
 bool test_kill_latency(Harness &h) {
+  IssueSelect select;
+  std::string error = select.open();
+  if (!error.empty()) {
+    h.checker.fail(0, error);
+    return false;
+  }
   h.axi.min_latency   = 400;
   h.axi.max_latency   = 400;
   h.axi.ar_ready      = 1.0;
+  h.axi.reorder       = false;
   h.host.dispatch_gap = 0.0;
   h.host.cmpl_ready   = 1.0;
   h.mmu.req_ready     = 1.0;
@@ -602,37 +658,44 @@ bool test_kill_latency(Harness &h) {
   h.reset(8, true);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
 
-  // Baseline: one vadd on an idle unit
-  h.program.push_back({make(opv(0x00, IVI, 1, 2, 1), 64, 0, 8)});
-  h.run_until_done();
-  uint64_t baseline = h.cmpl_cycles.empty() ? 0 : h.cmpl_cycles[0] - h.dispatch_cycles[0];
-
-  // Wrong path: strided loads with one element per 64-byte step, so every
-  // element is its own read and 48 reads are soon outstanding
+  // Wrong path: 24 vle64 at LMUL 1, each starting 32 bytes before a 4 KiB
+  // boundary so that it needs two reads. LMUL 1 keeps them within the free
+  // physical registers.
   unsigned wrong = 0;
   h.wrong_path = [&wrong]() {
-    ncv::Request r = make(load(64, 8 + 8 * (wrong % 3), 10, STRIDED, 11), 64, 3, 16, false, false,
-                          kStream + 0x10000 * wrong, 64);
+    ncv::Request r = make(load(64, 8 + wrong % 24, 10), 64, 0, 8, false, false,
+                          kStream + 0x1000 * (wrong + 1) - 32);
     wrong++;
     return r;
   };
+  size_t target = h.program.size();
   h.program.push_back({make(opv(0x00, IVI, 3, 2, 1), 64, 0, 8)});
-  h.open_branch(2, true, 4);
+  h.open_branch(2, true, 24);
   uint64_t wait_start = h.cycle();
-  while (h.reads_outstanding() < 48 && h.cycle() - wait_start < 3000) h.step();
+  while ((h.reads_outstanding() < 48 || wrong < 24) && h.cycle() - wait_start < 300) h.step();
+  for (unsigned k = 0; k < 4; k++) h.step();
   unsigned outstanding = h.reads_outstanding();
 
-  // Kill tag 2; the correct-path vadd is dispatched in the kill cycle
+  uint64_t kill_cycle   = 0;
+  uint64_t select_cycle = 0;
+  h.on_sample = [&]() {
+    if (kill_cycle == 0 && h.last_kill_cycle != 0) kill_cycle = h.last_kill_cycle;
+    int rob = h.rob_of(target);
+    if (kill_cycle != 0 && select_cycle == 0 && rob >= 0 && select.selects(unsigned(rob)))
+      select_cycle = h.cycle();
+  };
   h.fire_branch_events();
   h.run_until_done();
-  uint64_t after_kill = h.cmpl_cycles.size() > 1 ? h.cmpl_cycles[1] - h.last_kill_cycle : 0;
-  int64_t  issue      = 3 + int64_t(after_kill) - int64_t(baseline);
+  h.on_sample = nullptr;
+
+  int64_t issue = select_cycle ? int64_t(select_cycle - kill_cycle) : -1;
   std::printf("TARGET kill to issue with %u reads outstanding: %lld cycles (target <= 6)\n",
               outstanding, (long long)issue);
-  std::printf("       kill to completion %llu cycles, idle dispatch to completion %llu cycles\n",
-              (unsigned long long)after_kill, (unsigned long long)baseline);
+  std::printf("       kill in cycle %llu, correct-path select in cycle %llu, %u wrong-path loads\n",
+              (unsigned long long)kill_cycle, (unsigned long long)select_cycle, wrong);
   h.checker.expect(outstanding >= 48, h.cycle(), "fewer than 48 reads outstanding at the kill");
-  h.checker.expect(after_kill > 0 && issue <= 6, h.cycle(), "kill to issue above 6 cycles");
+  h.checker.expect(select_cycle != 0, h.cycle(), "correct-path instruction never seen selected");
+  h.checker.expect(issue >= 0 && issue <= 6, h.cycle(), "kill to issue above 6 cycles");
   return !h.checker.failed();
 }
 
@@ -767,6 +830,186 @@ bool test_kill_gather(Harness &h) {
   return !h.checker.failed();
 }
 
+// ----------------------------------------------------------------------------
+// Register file bit flips
+// ----------------------------------------------------------------------------
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+struct WordLocation {
+  unsigned preg = 0;
+  unsigned beat = 0;
+  unsigned lane = 0;
+  unsigned log_loc() const { return (preg << 3) | (beat << 2) | lane; }
+};
+
+// Every lane word of the register file that holds value
+std::vector<WordLocation> find_words(const VrfMacros &vrf, uint64_t value) {
+  std::vector<WordLocation> found;
+  for (unsigned preg = 0; preg < VrfMacros::kPregs; preg++)
+    for (unsigned beat = 0; beat < VrfMacros::kBeats; beat++)
+      for (unsigned lane = 0; lane < VrfMacros::kLanes; lane++)
+        if (vrf.read(preg, beat, lane).data == value) found.push_back({preg, beat, lane});
+  return found;
+}
+
+// Reads elements 0 to count - 1 of reg at SEW 64 through vmv.x.s and an
+// in-place vslidedown
+void read_back(Harness &h, unsigned reg, unsigned count) {
+  for (unsigned element = 0; element < count; element++) {
+    h.program.push_back({make(opv(0x10, MVV, 10, reg, 0x00), 64, 0, 8)});
+    h.program.push_back({make(opv(0x0f, IVI, reg, reg, 1), 64, 0, 8)});
+  }
+}
+
+bool secded_start(Harness &h, VrfMacros &vrf) {
+  std::string error = vrf.open();
+  if (!error.empty()) {
+    h.checker.fail(0, error);
+    return false;
+  }
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, NCV_RAS_CLASS_MASK);
+  return !h.checker.failed();
+}
+
+// Checks one logged VRF event of class cls at location and the counters
+void check_vrf_log(Harness &h, unsigned cls, const WordLocation &location, unsigned count) {
+  for (unsigned k = 0; k < 4; k++) h.step();
+  uint32_t status = h.apb_read(NCV_RAS_LOG_STATUS_OFFSET);
+  uint32_t loc    = h.apb_read(NCV_RAS_LOG_LOC_OFFSET);
+  uint32_t ce     = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_VRF_CE));
+  uint32_t ue     = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_VRF_UE));
+  uint32_t irq    = h.apb_read(NCV_RAS_IRQ_STATUS_OFFSET);
+  uint32_t addr   = h.apb_read(NCV_RAS_LOG_ADDR_LO_OFFSET);
+  std::printf("RAS log status %08x loc %04x, VRF_CE %u, VRF_UE %u, irq status %03x, "
+              "expected loc %04x (preg %u beat %u lane %u)\n",
+              status, loc, ce, ue, irq, location.log_loc(), location.preg, location.beat,
+              location.lane);
+  unsigned logged_class = (status & NCV_RAS_LOG_CLASS_MASK) >> NCV_RAS_LOG_CLASS_SHIFT;
+  h.checker.expect(status & NCV_RAS_LOG_VALID, h.cycle(), "RAS log not valid");
+  h.checker.expect(!(status & NCV_RAS_LOG_OVERFLOW), h.cycle(), "RAS log overflow");
+  h.checker.expect(logged_class == cls, h.cycle(),
+                   "RAS log class " + std::to_string(logged_class) + ", expected " +
+                       std::to_string(cls));
+  h.checker.expect(loc == location.log_loc(), h.cycle(), "RAS log location " + hex(loc));
+  h.checker.expect(addr == 0, h.cycle(), "RAS log address not zero for a VRF event");
+  unsigned expected_ce = cls == NCV_RAS_CLASS_VRF_CE ? count : 0;
+  unsigned expected_ue = cls == NCV_RAS_CLASS_VRF_UE ? count : 0;
+  h.checker.expect(ce == expected_ce, h.cycle(), "VRF_CE count " + std::to_string(ce));
+  h.checker.expect(ue == expected_ue, h.cycle(), "VRF_UE count " + std::to_string(ue));
+  h.checker.expect(irq == (1u << cls), h.cycle(), "RAS status " + hex(irq));
+  h.checker.expect(h.ras_irq(), h.cycle(), "ras_irq_o low with the status bit enabled");
+
+  // Clear the status and the log, so the final checks see no interrupt
+  h.apb_write(NCV_RAS_IRQ_STATUS_OFFSET, NCV_RAS_CLASS_MASK);
+  h.apb_write(NCV_RAS_LOG_STATUS_OFFSET, NCV_RAS_LOG_VALID);
+  h.step();
+  h.checker.expect(!h.ras_irq(), h.cycle(), "ras_irq_o still high after the status is cleared");
+}
+
+// A single-bit flip in one lane word of v1 is corrected on its one read and
+// counted once as VRF_CE with its register, beat and lane
+bool test_secded_single(Harness &h) {
+  VrfMacros vrf;
+  if (!secded_start(h, vrf)) return false;
+  const uint64_t pattern = h.rng.next() | 1;
+  h.program.push_back({make(opv(0x17, IVX, 1, 0, 10), 64, 0, 8, false, false, pattern)});
+  h.run_until_done();
+  for (unsigned k = 0; k < 8; k++) h.step();
+
+  std::vector<WordLocation> words = find_words(vrf, pattern);
+  h.checker.expect(words.size() == 8, h.cycle(),
+                   "v1 pattern found in " + std::to_string(words.size()) + " lane words, expected 8");
+  if (words.empty()) return false;
+  WordLocation target = words[h.rng.below(words.size())];
+  unsigned     bit    = unsigned(h.rng.below(VrfMacros::kWordBits));
+  VrfMacros::Word before = vrf.read(target.preg, target.beat, target.lane);
+  vrf.flip(target.preg, target.beat, target.lane, bit);
+  VrfMacros::Word after = vrf.read(target.preg, target.beat, target.lane);
+  h.checker.expect(before.data != after.data || before.check != after.check, h.cycle(),
+                   "bit flip did not reach the macro");
+  std::printf("flipped bit %u of preg %u beat %u lane %u\n", bit, target.preg, target.beat,
+              target.lane);
+
+  // One read of every v1 word, then v2 is read back through scalar moves
+  h.program.push_back({make(opv(0x00, IVI, 2, 1, 0), 64, 0, 8)});
+  read_back(h, 2, 8);
+  h.run_until_done();
+  if (h.checker.failed()) return false;
+  check_vrf_log(h, NCV_RAS_CLASS_VRF_CE, target, 1);
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+// A double-bit flip in v16 (LMUL 8) read by a vadd that chains on a vmul:
+// the vadd completes with a hardware error, VRF_UE is counted once and
+// logged with the word's register, beat and lane, and the vmul result and
+// the instructions after the trap are unaffected
+bool test_secded_double(Harness &h) {
+  VrfMacros   vrf;
+  IssueSelect select;
+  if (!secded_start(h, vrf)) return false;
+  std::string error = select.open();
+  if (!error.empty()) {
+    h.checker.fail(0, error);
+    return false;
+  }
+  const uint64_t pattern = h.rng.next() | 1;
+  h.program.push_back({make(opv(0x17, IVX, 0, 0, 10), 64, 3, 64, false, false, 3)});
+  h.program.push_back({make(opv(0x17, IVX, 8, 0, 10), 64, 3, 64, false, false, 0x1234567)});
+  h.program.push_back({make(opv(0x17, IVX, 16, 0, 10), 64, 3, 64, false, false, pattern)});
+  h.run_until_done();
+  for (unsigned k = 0; k < 8; k++) h.step();
+
+  std::vector<WordLocation> words = find_words(vrf, pattern);
+  h.checker.expect(words.size() == 64, h.cycle(),
+                   "v16 pattern found in " + std::to_string(words.size()) + " lane words, expected 64");
+  if (words.empty()) return false;
+  WordLocation target = words[h.rng.below(words.size())];
+  unsigned     first  = unsigned(h.rng.below(VrfMacros::kWordBits));
+  unsigned     second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) %
+                    VrfMacros::kWordBits;
+  vrf.flip(target.preg, target.beat, target.lane, first);
+  vrf.flip(target.preg, target.beat, target.lane, second);
+  std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, target.preg,
+              target.beat, target.lane);
+
+  // vmul.vv v24, v8, v0, then vadd.vv v0, v24, v16 chained on it
+  size_t producer = h.program.size();
+  h.program.push_back({make(opv(0x25, MVV, 24, 8, 0), 64, 3, 64)});
+  size_t consumer = h.program.size();
+  h.program.push_back({make(opv(0x00, IVV, 0, 24, 16), 64, 3, 64)});
+  h.hw_error_expected.insert(consumer);
+  h.program.push_back({make(opv(0x00, IVI, 4, 8, 1), 64, 0, 8)});
+  read_back(h, 24, 4);
+  read_back(h, 4, 2);
+
+  uint64_t consumer_select = 0;
+  h.on_sample = [&]() {
+    int rob = h.rob_of(consumer);
+    if (consumer_select == 0 && rob >= 0 && select.selects(unsigned(rob)))
+      consumer_select = h.cycle();
+  };
+  h.run_until_done();
+  h.on_sample = nullptr;
+  if (h.checker.failed()) return false;
+
+  uint64_t producer_done = h.cmpl_cycles.size() > producer ? h.cmpl_cycles[producer] : 0;
+  std::printf("vadd selected in cycle %llu, vmul completed in cycle %llu\n",
+              (unsigned long long)consumer_select, (unsigned long long)producer_done);
+  h.checker.expect(consumer_select != 0 && consumer_select < producer_done, h.cycle(),
+                   "the vadd did not issue before the vmul completed, so it was not chained");
+  check_vrf_log(h, NCV_RAS_CLASS_VRF_UE, target, 1);
+  h.final_checks();
+  return !h.checker.failed();
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -796,7 +1039,10 @@ const std::map<std::string, TestFunction> &tests() {
       {"policy_lmul8", test_policy_lmul8},
       {"scatter_repeat", test_scatter_repeat},
       {"kill_gather", test_kill_gather},
+      {"secded_single", test_secded_single},
+      {"secded_double", test_secded_double},
       {"watchdog", test_watchdog},
+      {"fma_chain", test_fma_chain}, {"gather", test_gather},
   };
   return registry;
 }

@@ -17,4 +17,8 @@ using TestFunction = std::function<bool(Harness &)>;
 
 const std::map<std::string, TestFunction> &tests();
 
+// Target tests of tb_perf.cpp
+bool test_fma_chain(Harness &h);
+bool test_gather(Harness &h);
+
 }  // namespace tb

@@ -450,7 +450,10 @@ class Decoder {
     d_.kind           = Kind::FpArith;
     d_.modeled        = true;
 
-    // Scalar moves are exempt from the rounding-mode check
+    // Every OPFVV and OPFVF encoding is illegal under a reserved frm, the
+    // scalar moves included
+    if (frm_reserved_) return fail("reserved rounding mode in frm");
+
     if (f6 == 0x10) {
       if (!fp_width_ok(sew())) return fail("FP at SEW 8 or 16 needs Zvfh");
       if (!d_.vm) return fail("FP scalar moves require vm=1");
@@ -466,7 +469,6 @@ class Decoder {
       d_.dst  = single(d_.vd, sew());
       return true;
     }
-    if (frm_reserved_) return fail("reserved rounding mode in frm");
 
     if (f6 == 0x12) return decode_fp_convert();
     if (f6 == 0x13) {

@@ -8,6 +8,7 @@
 #include <algorithm>
 
 #include "ncv_fp.h"
+#include "ncv_unbuilt.h"
 
 namespace ncv {
 
@@ -163,11 +164,15 @@ Completion Model::execute(const Request &request, Memory &memory) {
   Completion completion;
   Decoded    d = decode(request.insn, request.vtype, request.frm);
 
-  if (!d.legal || (d.requires_vstart0 && request.vstart != 0)) {
+  // Illegal and not-built encodings report vstart 0 and leave the CSR alone
+  bool not_built = trap_unbuilt && d.legal && unbuilt(d);
+  if (!d.legal || not_built || (d.requires_vstart0 && request.vstart != 0)) {
     completion.exception = true;
     completion.cause     = CAUSE_ILLEGAL_INSN;
-    completion.vstart    = request.vstart;
-    completion.reason    = d.legal ? "vstart must be zero" : d.reason;
+    completion.vstart    = 0;
+    completion.reason    = !d.legal   ? d.reason
+                           : not_built ? d.name + " is not built"
+                                       : "vstart must be zero";
     return completion;
   }
   if (!d.modeled) {

@@ -189,6 +189,9 @@ class Model {
 
   AgnosticPolicy policy = AgnosticPolicy::AllOnes;
 
+  // Instructions in the not-built table trap with cause 2, as in the unit
+  bool trap_unbuilt = false;
+
   // Accrued state, as the host would hold it
   unsigned fflags = 0;
   bool     vxsat  = false;

@@ -263,7 +263,15 @@ void test_illegal() {
   r.frm = 5;
   check(illegal(r), "reserved frm");
   r.insn = opv(0x10, FVV, 3, 2, 0);
-  check(!illegal(r), "vfmv.f.s ignores frm");
+  check(illegal(r), "vfmv.f.s under reserved frm");
+  r.insn = opv(0x10, FVF, 3, 0, 0);
+  check(illegal(r), "vfmv.s.f under reserved frm");
+  r.insn = opv(0x18, FVV, 0, 2, 1);
+  check(illegal(r), "vmfeq under reserved frm");
+  r.vl = 0;
+  check(illegal(r), "reserved frm at vl 0");
+  r.frm = 4;
+  check(!illegal(r), "vmfeq under rmm");
   check(illegal(request(opv(0x30, FVV, 4, 2, 1), 64, 0, 8)), "FP widening at SEW 64");
   check(illegal(request(load(64, 8, 10), 8, 1, 8)), "vle64 at e8 m2, EMUL 16");
   check(!illegal(request(load(64, 8, 10), 8, 0, 8)), "vle64 at e8 m1, EMUL 8");
@@ -287,6 +295,62 @@ void test_illegal() {
   check(!illegal(request(opv(0x11, IVV, 0, 4, 1, false), 32, 0, 8)), "vmadc into v0");
   check(illegal(request(opv(0x27, IVI, 2, 4, 2), 32, 0, 8)), "vmv3r reserved");
   check(illegal(request(opv(0x01, IVV, 2, 4, 2), 32, 0, 8)), "reserved funct6");
+}
+
+// Instructions in the not-built table trap only when the model is told to
+void test_unbuilt() {
+  SparseMemory mem;
+  struct Case {
+    uint32_t    insn;
+    unsigned    sew;
+    bool        trapped;
+    const char *what;
+  };
+  const Case cases[] = {
+      {opv(0x20, FVV, 3, 2, 1), 64, false, "vfdiv.vv"},
+      {opv(0x13, FVV, 3, 2, 0x00), 64, false, "vfsqrt.v"},
+      {opv(0x21, FVF, 3, 2, 1), 32, false, "vfrdiv.vf"},
+      {opv(0x12, FVV, 4, 2, 0x03), 64, false, "vfcvt.f.x.v"},
+      {opv(0x08, FVF, 3, 2, 1), 32, false, "vfsgnj.vf"},
+      {opv(0x18, FVV, 4, 2, 1), 64, false, "vmfeq.vv"},
+      {opv(0x07, FVV, 3, 2, 1), 64, true, "vfredmax.vs"},
+      {opv(0x33, FVV, 4, 2, 1), 32, true, "vfwredosum.vs"},
+      {load(64, 8, 10, STRIDED, 11), 64, true, "vlse64.v"},
+      {load(64, 8, 10, INDEX_UNORD, 2), 64, true, "vluxei64.v"},
+      {store(32, 8, 10, INDEX_ORD, 2), 32, true, "vsoxei32.v"},
+      {load(32, 8, 10, UNIT, 0, true, 2), 32, true, "vlseg2e32.v"},
+      {load_ff(64, 8, 10), 64, true, "vle64ff.v"},
+      {opv(0x00, FVV, 3, 2, 1), 64, false, "vfadd.vv"},
+      {opv(0x2c, FVV, 3, 2, 1), 64, false, "vfmacc.vv"},
+      {opv(0x10, FVV, 3, 2, 0), 64, false, "vfmv.f.s"},
+      {opv(0x0c, IVV, 4, 2, 1), 64, false, "vrgather.vv"},
+      {load(64, 8, 10), 64, false, "vle64.v"},
+      {load_whole(64, 8, 10, 2), 64, false, "vl2re64.v"},
+      {load(8, 8, 10, UNIT, 0x0b), 8, false, "vlm.v"},
+  };
+  for (const Case &k : cases) {
+    Request r = request(k.insn, k.sew, 0, 4);
+    r.rs1     = 0x1000;
+    r.rs2     = 8;
+    r.vstart  = 1;
+    Model m;
+    m.trap_unbuilt = true;
+    Completion c   = m.execute(r, mem);
+    bool trapped   = c.exception && c.cause == CAUSE_ILLEGAL_INSN;
+    check(trapped == k.trapped, std::string(k.what) + (k.trapped ? " traps" : " is built"));
+    if (trapped) check_eq(c.vstart, 0, std::string(k.what) + " completion vstart");
+    Model full;
+    r.vstart = 0;
+    c        = full.execute(r, mem);
+    check(!(c.exception && c.cause == CAUSE_ILLEGAL_INSN), std::string(k.what) + " is legal");
+  }
+
+  // An illegal vstart reports field 0
+  Model     m;
+  Request   r = request(opv(0x00, MVV, 2, 4, 1), 32, 0, 8);
+  r.vstart    = 3;
+  Completion c = m.execute(r, mem);
+  check(c.exception && c.cause == CAUSE_ILLEGAL_INSN && c.vstart == 0, "reduction at vstart 3");
 }
 
 // ----------------------------------------------------------------------------
@@ -541,6 +605,7 @@ void test_fp_more() {
 int main() {
   test_integer();
   test_illegal();
+  test_unbuilt();
   test_memory();
   test_fp();
   test_fp_more();

@@ -1,0 +1,160 @@
+// ============================================================================
+// tb_vpi.h
+// VPI access to register file macros and issue events
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "verilated_vpi.h"
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// One public signal or memory
+// ----------------------------------------------------------------------------
+
+// Looks a name up below the testbench top, whichever root prefix the
+// simulator uses
+inline vpiHandle vpi_find(const std::string &path) {
+  for (const char *root : {"ncv_tb.", "TOP.ncv_tb.", "TOP."}) {
+    std::string name = root + path;
+    vpiHandle   h    = vpi_handle_by_name(const_cast<PLI_BYTE8 *>(name.c_str()), nullptr);
+    if (h) return h;
+  }
+  return nullptr;
+}
+
+// Value of a handle as 64-bit words, least significant first
+inline std::vector<uint64_t> vpi_read(vpiHandle h, unsigned bits) {
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(h, &value);
+  std::vector<uint64_t> words((bits + 63) / 64, 0);
+  for (unsigned k = 0; k < (bits + 31) / 32; k++)
+    words[k / 2] |= uint64_t(uint32_t(value.value.vector[k].aval)) << (32 * (k % 2));
+  return words;
+}
+
+inline void vpi_write(vpiHandle h, const std::vector<uint64_t> &words, unsigned bits) {
+  std::vector<s_vpi_vecval> vector((bits + 31) / 32);
+  for (unsigned k = 0; k < vector.size(); k++) {
+    vector[k].aval = PLI_INT32(uint32_t(words[k / 2] >> (32 * (k % 2))));
+    vector[k].bval = 0;
+  }
+  s_vpi_value value;
+  value.format       = vpiVectorVal;
+  value.value.vector = vector.data();
+  vpi_put_value(h, &value, nullptr, vpiNoDelay);
+}
+
+// ----------------------------------------------------------------------------
+// Register file words
+// ----------------------------------------------------------------------------
+
+// Physical register p, beat b sits in bank {p[0], b}, row p[5:1]. A lane word
+// is 72 bits (data 0..63, check 64..71) split over two 46-bit macros: column
+// 0 holds bits 0..45, column 1 bits 46..71 in its bits 0..25.
+class VrfMacros {
+ public:
+  static constexpr unsigned kPregs       = 64;
+  static constexpr unsigned kBeats       = 2;
+  static constexpr unsigned kLanes       = 4;
+  static constexpr unsigned kColumnBits  = 46;
+  static constexpr unsigned kWordBits    = 72;
+
+  struct Word {
+    uint64_t data  = 0;
+    unsigned check = 0;
+  };
+
+  // Returns an empty string when every macro was found
+  std::string open() {
+    for (unsigned bank = 0; bank < 4; bank++)
+      for (unsigned lane = 0; lane < kLanes; lane++)
+        for (unsigned column = 0; column < 2; column++) {
+          std::string path = "u_top.u_vrf.gen_bank[" + std::to_string(bank) + "].u_bank.gen_lane[" +
+                             std::to_string(lane) + "].u_ram.gen_bank[0].gen_column[" +
+                             std::to_string(column) + "].gen_32x46.u_macro.mem";
+          vpiHandle h = vpi_find(path);
+          if (!h) return "no VPI handle for " + path;
+          memories_[bank][lane][column] = h;
+        }
+    return "";
+  }
+
+  Word read(unsigned preg, unsigned beat, unsigned lane) const {
+    uint64_t low  = column(preg, beat, lane, 0);
+    uint64_t high = column(preg, beat, lane, 1);
+    Word     word;
+    word.data  = low | (high << kColumnBits);
+    word.check = unsigned(high >> (64 - kColumnBits)) & 0xff;
+    return word;
+  }
+
+  // Inverts one stored bit, 0 to 71
+  void flip(unsigned preg, unsigned beat, unsigned lane, unsigned bit) {
+    unsigned col    = bit < kColumnBits ? 0 : 1;
+    unsigned offset = bit < kColumnBits ? bit : bit - kColumnBits;
+    vpiHandle h     = row_handle(preg, beat, lane, col);
+    uint64_t  value = vpi_read(h, kColumnBits)[0] ^ (1ull << offset);
+    vpi_write(h, {value}, kColumnBits);
+  }
+
+ private:
+  vpiHandle row_handle(unsigned preg, unsigned beat, unsigned lane, unsigned col) const {
+    unsigned bank = ((preg & 1) << 1) | beat;
+    return vpi_handle_by_index(memories_[bank][lane][col], PLI_INT32(preg >> 1));
+  }
+
+  uint64_t column(unsigned preg, unsigned beat, unsigned lane, unsigned col) const {
+    return vpi_read(row_handle(preg, beat, lane, col), kColumnBits)[0];
+  }
+
+  vpiHandle memories_[4][kLanes][2] = {};
+};
+
+// ----------------------------------------------------------------------------
+// Issue selection events
+// ----------------------------------------------------------------------------
+
+// select_valid and select_rob_id of ncv_top, one entry per issue queue
+class IssueSelect {
+ public:
+  static constexpr unsigned kQueues = 4;
+  static constexpr unsigned kRobW   = 6;  // ROB index and wrap bit
+
+  std::string open() {
+    valid_ = vpi_find("u_top.select_valid");
+    rob_   = vpi_find("u_top.select_rob_id");
+    if (!valid_) return "no VPI handle for u_top.select_valid";
+    if (!rob_) return "no VPI handle for u_top.select_rob_id";
+    return "";
+  }
+
+  // True when queue q selects an entry this cycle, with its ROB index
+  bool selected(unsigned queue, unsigned &rob) const {
+    uint64_t valid = vpi_read(valid_, kQueues)[0];
+    uint64_t ids   = vpi_read(rob_, kQueues * kRobW)[0];
+    rob            = unsigned(ids >> (kRobW * queue)) & 31;
+    return (valid >> queue) & 1;
+  }
+
+  // True when any queue selects ROB index rob this cycle
+  bool selects(unsigned rob) const {
+    for (unsigned queue = 0; queue < kQueues; queue++) {
+      unsigned seen = 0;
+      if (selected(queue, seen) && seen == rob) return true;
+    }
+    return false;
+  }
+
+ private:
+  vpiHandle valid_ = nullptr;
+  vpiHandle rob_   = nullptr;
+};
+
+}  // namespace tb
