@@ -19,9 +19,15 @@ _start:
         li       t2, 0x7fff
         vmv.s.x  v2, t2
 
+// The widening sum reads its seed at 32 bits, so it gets a seed written at
+// that width rather than the agnostic tail of v1
+        vsetvli  t3, a0, e32, m1, ta, ma
+        vmv.s.x  v16, zero
+        vsetvli  t1, a0, e16, m4, ta, ma
+
 // Sum, widening sum, minimum, maximum, xor
         vredsum.vs v4, v8, v1
-        vwredsum.vs v5, v8, v1
+        vwredsum.vs v5, v8, v16
         vredmin.vs v6, v8, v2
         vredmaxu.vs v7, v8, v1
         vredxor.vs v3, v8, v1
