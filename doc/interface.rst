@@ -249,7 +249,8 @@ other effect.
 
 * Reductions: the FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``,
   ``vfredmax``, ``vfwredusum`` and ``vfwredosum``).
-* Memory: strided, indexed and segment forms and fault-only-first loads.
+* Memory: indexed forms, and segment forms other than the whole-register
+  loads and stores.
 
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
 vector register and completes with vstart 0. Scalar results are still
@@ -345,6 +346,8 @@ are buffered. Nothing of a store reaches AXI before it is committed.
      - 9
      - Element index of the fault when ``exc`` is set, otherwise 0. For
        cause 2 the field is 0 and the host leaves its vstart CSR unchanged.
+       For cause 19 it is the faulting element of a memory access, and 0 for
+       every other instruction, whose destination is written whole.
    * - ``vl_trim``
      - 1
      - Fault-only-first load trimmed vl
