@@ -76,3 +76,115 @@ in ``random_spec_s1``.
 The host model does not commit in the cycle of a resolve, because the
 interface does not yet order a resolve against a commit of the tag's opener
 in one cycle. The plusarg ``+resolve_commit_same`` allows it.
+
+3 Features not built
+====================
+
+The following features of the requirements are not built. An instruction
+whose execution is missing completes with cause 2 (illegal instruction), as
+``doc/interface.rst`` section 4 lists.
+
+.. list-table:: Features not built
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - FP reductions
+     - ``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``,
+       ``vfwredusum`` and ``vfwredosum`` need an FP adder in the permutation
+       unit and raise cause 2.
+   * - Poisoned store data
+     - A store whose data word is poisoned sends that beat with its strobes
+       cleared and logs RAS, but its completion does not report cause 19.
+   * - Full-design layout
+     - Only ``ncv_ras`` has been laid out (``make pnr UNIT=ncv_ras``). The
+       units past 40,000 cells accept only the default configuration, so
+       they cannot yet be laid out at reduced size.
+   * - Gate-level checks
+     - The synthesized netlist has not been simulated, and the Icarus run
+       from unknown state is not set up.
+
+4 Targets
+=========
+
+The following table gives each target of the requirements with its
+measured figure and the make target that measured it.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Figure
+     - State
+   * - vle64 bandwidth
+     - 88.3 %
+     - Misses 90 % of 32 B per cycle (``make test``, ``bw_vle64``).
+   * - vse64 bandwidth
+     - 94.3 %
+     - Meets 90 % (``make test``, ``bw_vse64``).
+   * - Dependent FMA chain
+     - 78.5 %
+     - Misses 90 % of four FP64 FMAs per cycle (``make test``,
+       ``fma_chain``).
+   * - Kill to next issue
+     - not measured
+     - ``kill_latency`` fails before it reaches 48 reads outstanding.
+   * - Gather
+     - not measured
+     - Indexed loads are not built (``gather``).
+   * - 400 MHz
+     - -455 ps
+     - Unit synthesis before placement (``make synth UNIT=<unit>``) misses
+       timing in ``ncv_issue`` (-455 ps, write-back broadcast to read request
+       through the scoreboard and bank arbiter), ``ncv_ialu`` (-106 ps,
+       operand beat into the result queue) and ``ncv_rename`` (-42 ps, a
+       port-to-port path of the combinational rename stage). The full design
+       has not finished synthesis, and only ``ncv_ras`` has been laid out.
+   * - Coverage
+     - not measured
+     - ``make coverage`` is being set up and is not part of CI yet.
+
+5 Weaknesses
+============
+
+The following weaknesses were found by reviews, probes and unit tests. None
+of them fails a test today.
+
+.. list-table:: Weaknesses
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Weakness
+   * - SECDED poison
+     - A poisoned word that takes one more bit flip decodes as corrected in
+       16 of the 72 bit positions, because every (72, 64) code aliases some
+       double errors onto the reserved poison syndrome.
+   * - VRF error reporting
+     - A beat with a corrected and an uncorrectable lane reports only the
+       uncorrectable lanes, corrected errors are not written back, and a
+       stored double-bit error is counted again on every read.
+   * - RAS event ports
+     - Each port carries one error class per cycle. Two classes on one port
+       in one cycle lose the smaller event, and an event count saturates at
+       seven.
+   * - Load hold
+     - A load waits for an older store whose bounding address range it
+       overlaps, which is conservative. At most eight loads and eight stores
+       are tracked by the memory engines at a time.
+   * - FP pipe latency
+     - Compares, min/max, sign, class, estimate and convert results take the
+       FMA depth of six cycles instead of two, which adds chaining latency.
+       A divide beat stops the FP pipe, and divide throughput is one beat
+       per about 31 cycles.
+   * - File size
+     - ``ncv_perm.sv``, ``ncv_fpu.sv`` and ``ncv_mem_readout.sv`` exceed the
+       house limit of about 600 lines of logic.
+   * - Issue-queue area
+     - The issue unit holds about 31,000 flops, most of them queue payloads of
+       about 600 bits per entry.
+   * - Rename proof
+     - ``formal/rename_freelist.sby`` is bounded at depth 7 on a reduced
+       instance, and the abc engines give no counterexample trace.

@@ -43,6 +43,42 @@ testbench only.
                                                  +--------------------+
 ```
 
+## Features
+
+The following features are built and run in the top-level or unit tests.
+
+| Area | Built |
+|---|---|
+| Front end | Decode of every V 1.0 encoding, legality and overlap checks, vl = 0 and vstart >= vl cases, four branch checkpoints, kill by tag, kill-all, resolve, precise traps with restart from vstart |
+| Integer | Every integer and fixed-point instruction with vxrm and vxsat, 64x64 multiply-accumulate, radix-4 divider, carry-split sub-word adder |
+| Floating point | FP32 and FP64 FMA family with widening forms, compares, min/max, sign injection, class, merge, every conversion, vfrec7, vfrsqrt7, divide and square root, all rounding modes and flags |
+| Permutation | Slides, scalar moves, vrgather, vrgatherei16, vcompress, mask-logical and mask-scan instructions, viota, vid, integer reductions |
+| Memory | Unit-stride, whole-register and mask loads and stores, 16-entry micro-TLB with two misses outstanding, 48 read and 16 write IDs, store commit and drain, same-AWID ordering of overlapping writes, load hold against older stores, watchdog with quarantine on its own reset |
+| RAS | SECDED on the register file and both buffers, poison, APB counters, first-error log and interrupt |
+
+Instructions whose execution is not built complete with an illegal-instruction
+exception. The list is in section 4 of `doc/interface.rst`, and
+`doc/known_issues.rst` lists every missing feature, missed target and failing
+test.
+
+## Measured results
+
+The following figures were measured on this repository. Each names the make
+target that produced it.
+
+| Result | Figure | Target | Make target |
+|---|---|---|---|
+| vle64 at LMUL 8 over 16 KiB, 40-cycle memory | 88.3 % of 32 B per cycle | 90 % | `make test` (`bw_vle64`) |
+| vse64 at LMUL 8 over 16 KiB, 40-cycle memory | 94.3 % of 32 B per cycle | 90 % | `make test` (`bw_vse64`) |
+| Dependent vfmacc.vv chain at LMUL 8 | 78.5 % of four FP64 FMAs per cycle | 90 % | `make test` (`fma_chain`) |
+| Kill to next correct-path issue | not measured (test fails first) | 6 cycles | `make test` (`kill_latency`) |
+| vluxei64 gather | not measured (indexed loads not built) | 0.75 elements per cycle | `make test` (`gather`) |
+| Synthesis of each unit at 400 MHz, slow corner, before placement | 6 of 9 units meet timing, worst miss -455 ps in `ncv_issue` | 0 ps | `make synth UNIT=<unit>` |
+| Layout of `ncv_ras` | routed, 0 DRC, setup 594 / 896 ps and hold 33 / 17 ps at WC / BC | no negative slack | `make pnr UNIT=ncv_ras` |
+
+Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
+run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
+
 ## Repository
 
 | Path | Content |
