@@ -156,3 +156,5 @@ clean:
 
 # Synthesis and layout, outside CI
 include syn/syn.mk
+include formal/formal.mk
+include dv/coverage/coverage.mk

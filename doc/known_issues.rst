@@ -40,9 +40,7 @@ The following table lists the failing tests and the reason for each.
    * - ``spike_segment``
      - Segment loads complete with cause 2 (not built) where Spike executes
        them.
-   * - ``spike_reductions``
-     - vmv.x.s after vwredsum.vs returns 0xffffffffffff5156 where Spike and the
-       model give 0x5156.
+   
    * - ``spike_strlen``
      - vle8ff.v completes with cause 2 (not built) where Spike executes it.
    * - ``bw_vle64``
@@ -143,8 +141,11 @@ measured figure and the make target that measured it.
        port-to-port path of the combinational rename stage). The full design
        has not finished synthesis, and only ``ncv_ras`` has been laid out.
    * - Coverage
-     - not measured
-     - ``make coverage`` is being set up and is not part of CI yet.
+     - 89.9 % lines, 91.7 % branches
+     - Misses 90 % of lines (``make coverage``, top-level suite only, failing
+       tests not merged). ``make coverage`` exits non-zero on the miss, so it
+       is not part of CI yet. Four of the six corner-case cover points of the
+       verification plan are not reached.
 
 5 Weaknesses
 ============
@@ -188,3 +189,11 @@ of them fails a test today.
    * - Rename proof
      - ``formal/rename_freelist.sby`` is bounded at depth 7 on a reduced
        instance, and the abc engines give no counterexample trace.
+   * - ID pool proofs
+     - The read and write ID pools are proved at four and two IDs, not at 48
+       and 16. The read progress bound holds only with watchdog epochs at
+       least 16 cycles apart, and a steady stream of B responses on other IDs
+       can delay the report of a write time-out without bound.
+   * - Store bandwidth test
+     - ``bw_vse64`` stores registers that still hold zeros from the clear
+       after reset, so its memory compare cannot catch misordered W beats.

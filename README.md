@@ -74,6 +74,8 @@ target that produced it.
 | Kill to next correct-path issue | not measured (test fails first) | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather | not measured (indexed loads not built) | 0.75 elements per cycle | `make test` (`gather`) |
 | Synthesis of each unit at 400 MHz, slow corner, before placement | 6 of 9 units meet timing, worst miss -455 ps in `ncv_issue` | 0 ps | `make synth UNIT=<unit>` |
+| Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
+| Line and branch coverage of the top-level suite | 89.9 % lines, 91.7 % branches | 90 % | `make coverage` |
 | Layout of `ncv_ras` | routed, 0 DRC, setup 594 / 896 ps and hold 33 / 17 ps at WC / BC | no negative slack | `make pnr UNIT=ncv_ras` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
@@ -96,9 +98,11 @@ run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
 The test command is
 
 ```
-make -k lint test elab
+make -k lint test elab formal
 ```
 
-`.ci/run` installs what the checks need and runs this command. `make model`
-runs the Murphi models and `make synth` and `make pnr` run the implementation
-flow. Neither runs in CI.
+`.ci/run` installs what the checks need and runs this command. `make formal`
+runs the SymbiYosys proofs in `formal/`. `make model` runs the Murphi models,
+`make coverage` measures line and branch coverage of the top-level suite, and
+`make synth` and `make pnr` run the implementation flow. These four do not run
+in CI.
