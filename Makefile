@@ -108,7 +108,7 @@ spike-logs: $(foreach k,$(KERNELS),$(BUILD)/spike/$(k).log)
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: all lint elab test model mutants sim clean venv
+.PHONY: all lint elab test model sim clean venv
 
 all: lint test elab
 
@@ -148,8 +148,6 @@ test: $(BUILD)/model/test_model $(BUILD)/model/fp_check $(BUILD)/model/spike_mod
 model:
 	bash model/run.sh
 
-mutants:
-	@echo "mutants: the mutant table is not yet drawn" >&2; exit 1
 
 clean:
 	rm -rf $(BUILD)/model $(BUILD)/sim $(BUILD)/elab
@@ -158,3 +156,4 @@ clean:
 include syn/syn.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk

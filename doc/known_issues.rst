@@ -194,6 +194,13 @@ of them fails a test today.
        and 16. The read progress bound holds only with watchdog epochs at
        least 16 cycles apart, and a steady stream of B responses on other IDs
        can delay the report of a write time-out without bound.
+   * - Mutants
+     - ``make mutants`` ends with 27 of 30 deliberate test bugs killed. Row 9
+       (``ncv_mem_wreng``, a store beat with an uncorrectable error in only
+       some strobed bytes) survives and needs a memory-engine test, and row
+       17 (``ncv_perm``) runs into the wall-clock limit because ``perm_tb``
+       keeps running after its first failed check. Row 25 is proved
+       equivalent by eqy and waived. The target is therefore not yet in CI.
    * - Store bandwidth test
      - ``bw_vse64`` stores registers that still hold zeros from the clear
        after reset, so its memory compare cannot catch misordered W beats.
