@@ -249,8 +249,7 @@ other effect.
 
 * Reductions: the FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``,
   ``vfredmax``, ``vfwredusum`` and ``vfwredosum``).
-* Memory: indexed forms, and segment forms other than the whole-register
-  loads and stores.
+* Memory: strided, indexed and segment forms and fault-only-first loads.
 
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
 vector register and completes with vstart 0. Scalar results are still

@@ -92,6 +92,10 @@ whose execution is missing completes with cause 2 (illegal instruction), as
      - ``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``,
        ``vfwredusum`` and ``vfwredosum`` need an FP adder in the permutation
        unit and raise cause 2.
+   * - Memory forms
+     - Strided, indexed and segment accesses and fault-only-first loads raise
+       cause 2. Indexed and segment forms are not built, so the poisoned-index
+       case of R5 and the gather cover points have no test.
    * - Poisoned store data
      - A store whose data word is poisoned sends that beat with its strobes
        cleared and logs RAS, but its completion does not report cause 19.
