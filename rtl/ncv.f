@@ -72,11 +72,14 @@ rtl/ncv_agu_thermo.sv
 rtl/ncv_agu_ffs.sv
 rtl/ncv_agu_tlb.sv
 rtl/ncv_agu_miss.sv
+rtl/ncv_agu_stride.sv
 rtl/ncv_agu.sv
 rtl/ncv_mem_rd_ids.sv
 rtl/ncv_mem_wr_ids.sv
 rtl/ncv_mem_wdog.sv
 rtl/ncv_mem_rdeng.sv
+rtl/ncv_mem_ldgather.sv
+rtl/ncv_mem_ldwb.sv
 rtl/ncv_mem_readout.sv
 rtl/ncv_mem_stq.sv
 rtl/ncv_mem_wreng.sv

@@ -71,6 +71,8 @@ module ncv_agu
   logic      [ByteW-6:0] first_beat_in;
   logic      [ByteW-6:0] end_beat_in;
   logic                  supported_in;
+  logic                  strided_in;
+  logic                  unit_in;
   logic                  empty_in;
   logic      [ Vlen-1:0] window_in;
   lsu_insn_t             hdr_in;
@@ -88,8 +90,10 @@ module ncv_agu
     end_pos       = ByteW'(uop.scalar[4:0]) + end_byte;
     first_beat_in = first_pos[ByteW-1:5];
     end_beat_in   = end_pos[ByteW-1:5] + (ByteW - 5)'(end_pos[4:0] != '0);
+    strided_in    = (uop.mem.mop == MopStrided) && (uop.mem.nf == '0);
     empty_in      = (end_pos <= first_pos);
-    supported_in  = (uop.mem.mop == MopUnit) && ((uop.mem.kind == UnitWhole) || (uop.mem.nf == '0));
+    unit_in       = (uop.mem.mop == MopUnit) && (uop.mem.kind == UnitWhole || uop.mem.nf == '0);
+    supported_in  = unit_in || strided_in;
   end
 
   logic [Vlen-1:0] from_vstart;
@@ -114,25 +118,27 @@ module ncv_agu
   assign window_in = from_vstart & ~from_vl;
 
   always_comb begin
-    hdr_in             = '0;
-    hdr_in.rob_id      = uop_i.rob_id;
-    hdr_in.is_store    = is_store_in;
-    hdr_in.mop         = uop.mem.mop;
-    hdr_in.kind        = uop.mem.kind;
-    hdr_in.nf          = uop.mem.nf;
-    hdr_in.eew         = uop.vd.eew;
-    hdr_in.vl          = uop.vl;
-    hdr_in.vstart      = uop.vstart;
-    hdr_in.masked      = uop.masked;
-    hdr_in.vta         = uop.vta;
-    hdr_in.vma         = uop.vma;
-    hdr_in.vd_read     = uop.vd_read;
-    hdr_in.nregs       = uop_vd_nregs(uop);
-    hdr_in.vd_preg     = uop_i.vd_preg;
-    hdr_in.vd_old_preg = uop_i.vd_old_preg;
-    hdr_in.mask        = '1;
-    hdr_in.base_offset = uop.scalar[4:0];
-    if (supported_in && !empty_in) begin
+    hdr_in              = '0;
+    hdr_in.rob_id       = uop_i.rob_id;
+    hdr_in.is_store     = is_store_in;
+    hdr_in.mop          = uop.mem.mop;
+    hdr_in.kind         = uop.mem.kind;
+    hdr_in.nf           = uop.mem.nf;
+    hdr_in.eew          = uop.vd.eew;
+    hdr_in.vl           = uop.vl;
+    hdr_in.vstart       = uop.vstart;
+    hdr_in.masked       = uop.masked;
+    hdr_in.vta          = uop.vta;
+    hdr_in.vma          = uop.vma;
+    hdr_in.vd_read      = uop.vd_read;
+    hdr_in.nregs        = uop_vd_nregs(uop);
+    hdr_in.vd_preg      = uop_i.vd_preg;
+    hdr_in.vd_old_preg  = uop_i.vd_old_preg;
+    hdr_in.mask         = '1;
+    hdr_in.base_offset  = uop.scalar[4:0];
+    hdr_in.stride_low   = uop.scalar2[6:0];
+    hdr_in.stride_small = ($signed(uop.scalar2) >= -64'sd64) && ($signed(uop.scalar2) < 64'sd64);
+    if (supported_in && !empty_in && !strided_in) begin
       hdr_in.first_beat = 6'(first_beat_in);
       hdr_in.row_count  = 7'(end_beat_in - first_beat_in);
     end
@@ -145,6 +151,7 @@ module ncv_agu
   lsu_insn_t              hdr_q;
   logic                   single_q;
   logic                   unsupported_q;
+  logic                   strided_q;
   preg_t                  v0_preg_q;
   logic      [VaddrW-1:0] vaddr_q;
   logic      [VbeatW-1:0] vbeat_q;
@@ -188,6 +195,7 @@ module ncv_agu
       hdr_q         <= hdr_in;
       single_q      <= !supported_in || empty_in;
       unsupported_q <= !supported_in;
+      strided_q     <= strided_in;
       v0_preg_q     <= uop_i.v0_preg;
       vaddr_q       <= (uop.scalar + VaddrW'(start_byte)) & ~VaddrW'(BeatBytes - 1);
       vbeat_q       <= VbeatW'(first_beat_in);
@@ -323,6 +331,16 @@ module ncv_agu
   // ==========================================================================
 
   logic        [           2:0] room;
+  logic        [    VaddrW-1:0] gen_vaddr;
+  logic                         stride_valid;
+  logic                         stride_take;
+  logic        [    VaddrW-1:0] stride_vaddr;
+  logic                         stride_live;
+  logic                         stride_poison;
+  elem_idx_t                    stride_low_elem;
+  elem_idx_t                    stride_first;
+  logic                         stride_upper;
+  logic                         stride_final;
   logic        [BurstBeats-1:0] span;
   logic        [BurstBeats-1:0] span_live;
   logic        [BurstBeats-1:0] span_poison;
@@ -334,18 +352,21 @@ module ncv_agu
   logic                         elem_found;
   elem_idx_t                    elem_low;
 
-  assign room         = 3'(BurstBeats) - 3'(vaddr_q[6:5]);
-  assign burst_beats  = (7'(room) < left_q) ? room : left_q[2:0];
-  assign final_burst  = single_q || (left_q == 7'(burst_beats));
-  assign span         = BurstBeats'((1 << burst_beats) - 1);
-  assign span_live    = BurstBeats'(beat_live_q >> vbeat_q) & span;
-  assign span_poison  = BurstBeats'(beat_poison_q >> vbeat_q) & span;
-  assign burst_live   = !hdr_q.masked || (|span_live);
-  assign burst_poison = hdr_q.masked && (|span_poison);
-  assign reg_offset   = RegOffsetW'({vbeat_q, 5'd0}) - RegOffsetW'(hdr_q.base_offset);
+  assign room = 3'(BurstBeats) - 3'(vaddr_q[6:5]);
+  assign burst_beats = strided_q ? 3'd1 : (7'(room) < left_q) ? room : left_q[2:0];
+  assign final_burst = single_q || (strided_q ? stride_final : (left_q == 7'(burst_beats)));
+  assign span = BurstBeats'((1 << burst_beats) - 1);
+  assign span_live = BurstBeats'(beat_live_q >> vbeat_q) & span;
+  assign span_poison = BurstBeats'(beat_poison_q >> vbeat_q) & span;
+  assign burst_live = strided_q ? stride_live : !hdr_q.masked || (|span_live);
+  assign burst_poison = hdr_q.masked && (strided_q ? stride_poison : |span_poison);
+
+  // Strided requests carry their first element piece instead of an offset
+  assign reg_offset = strided_q ? '0 : RegOffsetW'({vbeat_q, 5'd0}) - RegOffsetW'(hdr_q.base_offset);
+  assign gen_vaddr = strided_q ? stride_vaddr : vaddr_q;
 
   // Lowest active element at or above the burst's first byte
-  assign first_elem   = (reg_offset < 0) ? '0 : (VlW + 1)'(reg_offset >>> hdr_q.eew);
+  assign first_elem = (reg_offset < 0) ? '0 : (VlW + 1)'(reg_offset >>> hdr_q.eew);
 
   ncv_agu_thermo #(
       .Width (Vlen),
@@ -362,6 +383,36 @@ module ncv_agu
       .found_o(elem_found),
       .index_o(elem_low)
   );
+
+  // --------------------------------------------------------------------------
+  // Strided walk
+  // --------------------------------------------------------------------------
+
+  ncv_agu_stride u_stride (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (accept && strided_in && !empty_in && !flush_hits(flush_i, uop_i.rob_id)),
+      .stop_i      (flush_cur),
+      .base_i      (uop.scalar),
+      .stride_i    (uop.scalar2),
+      .vstart_i    (uop.vstart),
+      .vl_i        (uop.vl),
+      .eew_i       (uop.vd.eew),
+      .mask_ready_i(mask_ready_q),
+      .live_i      (elem_live_q),
+      .poison_i    (elem_poison),
+      .req_valid_o (stride_valid),
+      .req_take_i  (stride_take),
+      .req_vaddr_o (stride_vaddr),
+      .req_live_o  (stride_live),
+      .req_poison_o(stride_poison),
+      .req_low_o   (stride_low_elem),
+      .req_first_o (stride_first),
+      .req_upper_o (stride_upper),
+      .req_final_o (stride_final)
+  );
+
+  assign stride_take = gen_fire && strided_q && !single_q;
 
   // --------------------------------------------------------------------------
   // Translation
@@ -381,7 +432,7 @@ module ncv_agu
   ) u_tlb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .lookup_vpn_i  (vaddr_q[VaddrW-1:PageOffsetW]),
+      .lookup_vpn_i  (gen_vaddr[VaddrW-1:PageOffsetW]),
       .lookup_store_i(hdr_q.is_store),
       .lookup_hit_o  (tlb_hit),
       .lookup_ppn_o  (tlb_ppn),
@@ -412,7 +463,7 @@ module ncv_agu
       .rst_ni         (rst_ni),
       .park_valid_i   (park),
       .park_req_i     (gen_req),
-      .park_vaddr_i   (vaddr_q),
+      .park_vaddr_i   (gen_vaddr),
       .free_o         (miss_free),
       .live_o         (miss_live),
       .fault_o        (miss_fault),
@@ -453,33 +504,38 @@ module ncv_agu
   logic gen_try;
   logic hdr_ok;
 
-  assign fault_any   = fault_q || miss_fault;
-  assign drop_only   = !single_q && fault_any && !final_burst;
+  assign fault_any = fault_q || miss_fault;
+  assign drop_only = !single_q && fault_any && !final_burst;
   assign poison_kind = !single_q && !fault_any && burst_live && burst_poison;
-  assign no_xlate    = single_q || fault_any || !burst_live || burst_poison;
-  assign to_out      = !drop_only && (no_xlate || tlb_hit);
-  assign need_quiet  = final_burst || poison_kind;
-  assign rows_ok     = hdr_q.is_store || single_q || (lsu_rsp_i.rows_free >= 7'(burst_beats));
-  assign out_ok      = out_free && !miss_out_valid;
-  assign dest_ok     = drop_only || (to_out ? out_ok : miss_free);
-  assign gen_try     = cur_valid_q && !gen_done_q && mask_ready_q && hdr_ok && !flush_cur;
+  assign no_xlate = single_q || fault_any || !burst_live || burst_poison;
+  assign to_out = !drop_only && (no_xlate || tlb_hit);
+  assign need_quiet = final_burst || poison_kind;
+  assign rows_ok = hdr_q.is_store || single_q || (lsu_rsp_i.rows_free >= 7'(burst_beats));
+  assign out_ok = out_free && !miss_out_valid;
+  assign dest_ok = drop_only || (to_out ? out_ok : miss_free);
+
+  // A strided request is generated once the walk has closed it
+  assign gen_try = cur_valid_q && !gen_done_q && mask_ready_q && hdr_ok && !flush_cur
+                   && (!strided_q || single_q || stride_valid);
 
   // The first burst and every burst behind a full output register follow
   // the channel ready of the same cycle, and so does the row allocation.
   // The memory engines must not derive that ready from the allocation.
-  assign gen_fire    = gen_try && rows_ok && dest_ok && !(need_quiet && miss_live);
-  assign park        = gen_fire && !drop_only && !to_out;
+  assign gen_fire = gen_try && rows_ok && dest_ok && !(need_quiet && miss_live);
+  assign park = gen_fire && !drop_only && !to_out;
 
   always_comb begin
     gen_req            = '0;
     gen_req.rob_id     = hdr_q.rob_id;
     gen_req.is_store   = hdr_q.is_store;
-    gen_req.paddr      = {tlb_ppn, vaddr_q[PageOffsetW-1:0]};
+    gen_req.paddr      = {tlb_ppn, gen_vaddr[PageOffsetW-1:0]};
     gen_req.beats_m1   = 2'(burst_beats - 3'd1);
     gen_req.reg_offset = reg_offset;
     gen_req.row        = hdr_q.is_store ? '0 : lsu_rsp_i.row_tail;
-    gen_req.fault_elem = elem_low;
+    gen_req.fault_elem = strided_q ? stride_low_elem : elem_low;
     gen_req.last       = final_burst;
+    gen_req.elem_first = strided_q ? stride_first : '0;
+    gen_req.upper      = strided_q && stride_upper;
     if (single_q) begin
       gen_req.paddr      = '0;
       gen_req.beats_m1   = '0;
@@ -636,7 +692,7 @@ module ncv_agu
 
   live_burst_has_element_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gen_fire && !single_q && !fault_any && burst_live |-> elem_found);
+    gen_fire && !single_q && !strided_q && !fault_any && burst_live |-> elem_found);
 
   mask_response_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_take |-> rd_rsp_valid_i);

@@ -194,26 +194,27 @@ module ncv_agu_miss
   logic [Slots-1:0] eligible;
   logic [SlotW-1:0] out_slot;
 
-  function automatic logic lower(logic signed [RegOffsetW-1:0] a, logic signed [RegOffsetW-1:0] b);
-    return a < b;
+  // Strided requests all carry a zero offset and are ordered by their
+  // first element piece instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic lower(lsu_req_t a, lsu_req_t b);
+    return (a.reg_offset < b.reg_offset)
+        || (a.reg_offset == b.reg_offset && {a.elem_first, a.upper} < {b.elem_first, b.upper});
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       eligible[s] = ready[s];
       for (int t = 0; t < Slots; t++) begin
-        if (t != s && live[t] && lower(
-                req_q[t].reg_offset, req_q[s].reg_offset
-            ) && (faulted[s] || faulted[t])) begin
+        if (t != s && live[t] && lower(req_q[t], req_q[s]) && (faulted[s] || faulted[t])) begin
           eligible[s] = 1'b0;
         end
       end
     end
     out_slot = '0;
     for (int s = Slots - 1; s >= 0; s--) begin
-      if (eligible[s] && (!eligible[out_slot] || !lower(
-              req_q[out_slot].reg_offset, req_q[s].reg_offset
-          ))) begin
+      if (eligible[s] && (!eligible[out_slot] || !lower(req_q[out_slot], req_q[s]))) begin
         out_slot = SlotW'(s);
       end
     end

@@ -7,16 +7,20 @@ package ncv_lsu_pkg;
 
   import ncv_pkg::*;
 
+  // verilog_format: off
   localparam int unsigned LdRows     = NcvCfg.load_beats;
   localparam int unsigned LdRowW     = $clog2(LdRows);
   localparam int unsigned RegOffsetW = 12;
+  // verilog_format: on
 
   // Sent once per memory instruction, before its first request. base_offset
   // is the virtual base address modulo 32. Load rows hold the beats from
   // beat first_beat of the aligned virtual window on, so data-group byte b
   // lies in row first_row + ((b + base_offset) >> 5) - first_beat when that
   // relative row is below row_count. mask is v0 for masked forms and all
-  // ones otherwise.
+  // ones otherwise. Strided forms leave first_beat and row_count at zero and
+  // send the low stride bits, with stride_small set when the stride lies in
+  // [-64, 63] and stride_low then holds it exactly.
   typedef struct packed {
     rob_id_t              rob_id;
     logic                 is_store;
@@ -39,6 +43,8 @@ package ncv_lsu_pkg;
     logic [LdRowW-1:0]    first_row;
     logic [5:0]           first_beat;
     logic [6:0]           row_count;
+    logic [6:0]           stride_low;
+    logic                 stride_small;
   } lsu_insn_t;
 
   // One burst of up to four beats, in the order the elements were
@@ -46,18 +52,24 @@ package ncv_lsu_pkg;
   // first beat (negative when the base is not aligned). A request with
   // fault set sends nothing to AXI, and its fault_elem is the lowest active
   // element it covers. skip marks a burst without an active element.
+  // A strided request is one beat at a block-aligned paddr, with a zero
+  // reg_offset. It holds the
+  // element pieces from elem_first on that fall in its block, starting with
+  // the upper piece of elem_first when upper is set.
   typedef struct packed {
-    rob_id_t                 rob_id;
-    logic                    is_store;
-    logic [PaddrW-1:0]       paddr;
-    logic [1:0]              beats_m1;
+    rob_id_t                      rob_id;
+    logic                         is_store;
+    logic [PaddrW-1:0]            paddr;
+    logic [1:0]                   beats_m1;
     logic signed [RegOffsetW-1:0] reg_offset;
-    logic [LdRowW-1:0]       row;
-    logic                    fault;
-    exc_cause_e              cause;
-    elem_idx_t               fault_elem;
-    logic                    skip;
-    logic                    last;
+    logic [LdRowW-1:0]            row;
+    logic                         fault;
+    exc_cause_e                   cause;
+    elem_idx_t                    fault_elem;
+    logic                         skip;
+    logic                         last;
+    elem_idx_t                    elem_first;
+    logic                         upper;
   } lsu_req_t;
 
   // Transfer on the address unit to memory engine channel

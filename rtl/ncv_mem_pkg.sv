@@ -89,6 +89,85 @@ package ncv_mem_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Strided element walk
+  // --------------------------------------------------------------------------
+
+  // One step of a strided access from an element whose start lies at byte
+  // pos of its block (upper set when only its upper piece is left). split
+  // marks an element that runs into the next block, and stay marks a next
+  // element that starts in the block the current one ends in. Every block
+  // change starts a new request, so it also takes a new load row.
+  typedef struct packed {
+    logic       split;
+    logic       stay;
+    logic [4:0] next;
+  } walk_t;
+
+  function automatic walk_t walk_step(logic [4:0] pos, logic upper, eew_e eew,
+                                      logic [6:0] stride_low, logic stride_small);
+    walk_t             step;
+    logic signed [7:0] start;
+    logic signed [7:0] after;
+    step.split = !upper && ((6'(pos) + (6'd1 << eew)) > 6'd32);
+    start      = (upper || step.split) ? $signed({3'd0, pos}) - 8'sd32 : $signed({3'd0, pos});
+    after      = start + 8'(signed'(stride_low));
+    step.stay  = stride_small && after >= 8'sd0 && after < 8'sd32;
+    step.next  = pos + stride_low[4:0];
+    return step;
+  endfunction
+
+  // Start of element e within its block, from the base offset and the low
+  // stride bits
+  function automatic logic [4:0] walk_pos(logic [4:0] base_offset, logic [4:0] elem_low,
+                                          logic [4:0] stride_low);
+    logic [4:0] product;
+    product = elem_low * stride_low;
+    return base_offset + product;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Load read-out records
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic       valid;
+    exc_cause_e cause;
+    vl_t        elem;
+  } ld_fault_t;
+
+  typedef struct packed {
+    beat_t      data;
+    lane_mask_t poison;
+    rob_id_t    rob_id;
+  } old_beat_t;
+
+  // One destination beat on its way from the read-out select to the merge.
+  // A strided beat arrives assembled in data and data_poison.
+  typedef struct packed {
+    rob_id_t                              rob_id;
+    logic                                 last;
+    logic                                 first;
+    logic [BeatIdxW-1:0]                  k;
+    eew_e                                 eew;
+    preg_t                                preg;
+    logic [4:0]                           base_offset;
+    logic                                 low_bank;
+    logic                                 fill0;
+    logic                                 fill1;
+    logic                                 count0;
+    logic [$clog2(NcvCfg.load_beats)-1:0] row0;
+    byte_mask_t                           sel_load;
+    byte_mask_t                           sel_ones;
+    old_beat_t                            old;
+    ld_fault_t                            fault;
+    unit_kind_e                           kind;
+    logic                                 vd_read;
+    logic                                 gathered;
+    beat_t                                data;
+    byte_mask_t                           data_poison;
+  } ld_beat_t;
+
+  // --------------------------------------------------------------------------
   // Store side records
   // --------------------------------------------------------------------------
 
@@ -100,15 +179,21 @@ package ncv_mem_pkg;
     logic       masked;
     logic [3:0] nregs;
     logic [4:0] base_offset;
+    logic       strided;
+    logic [6:0] stride_low;
+    logic       stride_small;
   } st_info_t;
 
   // One AW burst of a committed store. vbeat is the burst's first beat in
-  // the aligned virtual window.
+  // the aligned virtual window. Strided bursts are one beat and name their
+  // first element piece instead.
   typedef struct packed {
     logic [StSlotW-1:0] slot;
     logic [BlockW-1:0]  block;
     logic [1:0]         beats_m1;
     logic [4:0]         vbeat;
+    elem_idx_t          elem_first;
+    logic               upper;
     logic               last;
   } st_job_t;
 

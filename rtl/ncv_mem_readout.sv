@@ -55,8 +55,6 @@ module ncv_mem_readout
 
   localparam int unsigned OldDepth = 4;
   localparam int unsigned OldPtrW = $clog2(OldDepth);
-  localparam int unsigned OutDepth = 2;
-  localparam int unsigned OutPtrW = $clog2(OutDepth);
   localparam int unsigned RowCntW = LdRowW + 1;
 
   typedef logic [LdSlotW-1:0] slot_t;
@@ -79,25 +77,10 @@ module ncv_mem_readout
     logic [LdRowW-1:0]    first_row;
     logic [5:0]           first_beat;
     logic [6:0]           row_count;
+    logic                 strided;
+    logic [6:0]           stride_low;
+    logic                 stride_small;
   } ld_info_t;
-
-  typedef struct packed {
-    logic       valid;
-    exc_cause_e cause;
-    vl_t        elem;
-  } fault_t;
-
-  typedef struct packed {
-    beat_t      data;
-    lane_mask_t poison;
-    rob_id_t    rob_id;
-  } old_beat_t;
-
-  typedef struct packed {
-    vrf_wr_req_t         wr;
-    logic [BeatIdxW-1:0] k;
-    status_t             status;
-  } out_t;
 
   // ==========================================================================
   // Load table
@@ -106,7 +89,8 @@ module ncv_mem_readout
   ld_info_t  [LdSlots-1:0] info_q;
   logic      [   Vlen-1:0] mask_q       [LdSlots];
   logic      [LdSlots-1:0] last_seen_q;
-  fault_t    [LdSlots-1:0] chan_fault_q;
+  logic      [        6:0] rows_q       [LdSlots];
+  ld_fault_t [LdSlots-1:0] chan_fault_q;
   slot_t                   head_q;
   slot_cnt_t               count_q;
   slot_cnt_t               count_d;
@@ -115,6 +99,22 @@ module ncv_mem_readout
 
   assign hdr_ready_o = count_q != slot_cnt_t'(LdSlots);
   assign cur_slot    = head_q + slot_t'(count_q) - slot_t'(1);
+
+  // Rows taken per load, modulo 128. A load's first rows can be taken in
+  // the cycle its header is accepted.
+  slot_t alloc_slot;
+
+  assign alloc_slot = (hdr_valid_i && hdr_ready_o) ? head_q + slot_t'(count_q) : cur_slot;
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_valid_i && hdr_ready_o) begin
+      rows_q[head_q+slot_t'(count_q)] <= '0;
+    end
+    if (alloc_valid_i) begin
+      rows_q[alloc_slot] <= ((hdr_valid_i && hdr_ready_o) ? 7'd0 : rows_q[alloc_slot])
+                            + 7'(alloc_count_i);
+    end
+  end
 
   // Oldest flushed slot. Flushes hit a suffix in program order.
   slot_cnt_t flush_rel;
@@ -191,7 +191,10 @@ module ncv_mem_readout
           base_offset: hdr_i.base_offset,
           first_row: hdr_i.first_row,
           first_beat: hdr_i.first_beat,
-          row_count: hdr_i.row_count
+          row_count: hdr_i.row_count,
+          strided: hdr_i.mop == MopStrided,
+          stride_low: hdr_i.stride_low,
+          stride_small: hdr_i.stride_small
       };
       mask_q[head_q+slot_t'(count_q)] <= hdr_i.mask;
     end
@@ -337,7 +340,7 @@ module ncv_mem_readout
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [    Vlen-1:0] head_mask;
   logic        [BeatIdxW-1:0] ro_k_q;
-  fault_t                     ro_fault_q;
+  ld_fault_t                  ro_fault_q;
   logic        [         6:0] ro_freed_q;
   logic                       ro_last;
   logic signed [         7:0] rel0;
@@ -352,9 +355,12 @@ module ncv_mem_readout
   logic                       ready1;
   logic                       out_room;
   logic                       ro_go;
-  logic        [  OutDepth:0] out_count;
-  logic                       out_pop;
-  logic                       s1_valid_q;
+  logic                       beat_ready;
+  logic                       g_ready;
+  beat_t                      g_data;
+  byte_mask_t                 g_poison;
+  byte_mask_t                 g_err;
+  logic        [         6:0] g_passed;
 
   assign info      = info_q[head_q];
   assign head_mask = mask_q[head_q];
@@ -365,24 +371,24 @@ module ncv_mem_readout
     rel1   = rel0 + 8'sd1;
     in0    = rel0 >= 0 && rel0 < $signed({1'b0, info.row_count});
     in1    = rel1 >= 0 && rel1 < $signed({1'b0, info.row_count});
-    need0  = in0;
-    need1  = in1 && info.base_offset != '0;
+    need0  = in0 && !info.strided;
+    need1  = in1 && !info.strided && info.base_offset != '0;
     row0   = info.first_row + LdRowW'(rel0);
     row1   = row0 + LdRowW'(1);
     ready0 = row_fill_i[row0] || (last_seen_q[head_q] && !row_pend_i[row0]);
     ready1 = row_fill_i[row1] || (last_seen_q[head_q] && !row_pend_i[row1]);
   end
 
-  assign out_room = (out_count - (OutDepth + 1)'(out_pop) + (OutDepth + 1)'(s1_valid_q))
-                    < (OutDepth + 1)'(OutDepth);
+  // A strided beat waits for its assembly, and its last beat for the last
+  // request, after which every row of the load is taken
+  assign beat_ready = info.strided ? g_ready && (!ro_last || last_seen_q[head_q])
+                                   : (!need0 || ready0) && (!need1 || ready1);
   assign ro_go = count_q != '0 && !flush_hits(
       flush_i, info.rob_id
-  ) && (!need0 || ready0) && (!need1 || ready1) && (!info.vd_read || old_count_q != '0) && out_room;
+  ) && beat_ready && (!info.vd_read || old_count_q != '0) && out_room;
   assign old_pop = ro_go && info.vd_read;
   assign head_pop = ro_go && ro_last;
 
-  assign buf_rd_en_o = ro_go && (need0 || need1);
-  assign buf_rd_row_o = row0;
 
   // --------------------------------------------------------------------------
   // Byte selection
@@ -390,8 +396,8 @@ module ncv_mem_readout
 
   // Elements at or past the lowest fault keep their old value, and an R
   // error faults the lowest active element with a byte in that row.
-  fault_t     prev_fault;
-  fault_t     beat_fault;
+  ld_fault_t  prev_fault;
+  ld_fault_t  beat_fault;
   byte_mask_t active;
   byte_mask_t mask_bits;
   byte_mask_t byte_err;
@@ -410,7 +416,9 @@ module ncv_mem_readout
     active    = beat_active(ro_k_q, info.eew, vl_t'(info.vstart), info.vl, info.masked, head_mask);
     mask_bits = beat_mask_bits(ro_k_q, info.eew, head_mask);
     for (int unsigned x = 0; x < BeatBytes; x++) begin
-      if (5'(x) < 5'(BeatBytes - info.base_offset) || info.base_offset == '0) begin
+      if (info.strided) begin
+        byte_err[x] = g_err[x];
+      end else if (5'(x) < 5'(BeatBytes - info.base_offset) || info.base_offset == '0) begin
         byte_err[x] = in0 && row_err_i[row0];
       end else begin
         byte_err[x] = in1 && row_err_i[row1];
@@ -450,7 +458,9 @@ module ncv_mem_readout
   always_comb begin
     freed_d = ro_freed_q;
     if (ro_last) begin
-      freed_d = info.row_count;
+      freed_d = rows_q[head_q];
+    end else if (info.strided) begin
+      freed_d = g_passed;
     end else if (rel1 > $signed({1'b0, info.row_count})) begin
       freed_d = info.row_count;
     end else if (rel1 > 0) begin
@@ -493,7 +503,7 @@ module ncv_mem_readout
     older_rows = '0;
     for (int i = 0; i < LdSlots; i++) begin
       if (slot_cnt_t'(i) < flush_rel) begin
-        older_rows = older_rows + RowCntW'(info_q[head_q+slot_t'(i)].row_count);
+        older_rows = older_rows + RowCntW'(rows_q[head_q+slot_t'(i)]);
       end
     end
     row_used_d = row_used_q - row_freed;
@@ -521,309 +531,101 @@ module ncv_mem_readout
   assign lsu_rsp_o.row_tail  = row_head_q + LdRowW'(row_used_q);
 
   // ==========================================================================
-  // Decode and align
+  // Strided assembly
   // ==========================================================================
 
-  typedef struct packed {
-    rob_id_t             rob_id;
-    logic                last;
-    logic                first;
-    logic [BeatIdxW-1:0] k;
-    eew_e                eew;
-    preg_t               preg;
-    logic [4:0]          base_offset;
-    logic                low_bank;
-    logic                fill0;
-    logic                fill1;
-    logic                count0;
-    logic [LdRowW-1:0]   row0;
-    byte_mask_t          sel_load;
-    byte_mask_t          sel_ones;
-    old_beat_t           old;
-    fault_t              fault;
-    unit_kind_e          kind;
-    logic                vd_read;
-  } s1_t;
+  ras_event_t              g_event;
+  ras_event_t              wb_event;
+  logic                    g_rd_en;
+  logic       [LdRowW-1:0] g_rd_row;
 
-  s1_t s1_q;
+  ncv_mem_ldgather u_gather (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .active_i      (count_q != '0 && info.strided && !flush_hits(flush_i, info.rob_id)),
+      .restart_i     (head_flush || head_pop),
+      .eew_i         (info.eew),
+      .vl_i          (info.vl),
+      .vstart_i      (info.vstart),
+      .masked_i      (info.masked),
+      .mask_i        (head_mask),
+      .base_offset_i (info.base_offset),
+      .stride_low_i  (info.stride_low),
+      .stride_small_i(info.stride_small),
+      .first_row_i   (info.first_row),
+      .last_seen_i   (last_seen_q[head_q]),
+      .rows_alloc_i  (rows_q[head_q]),
+      .fault_valid_i (chan_fault_q[head_q].valid),
+      .fault_elem_i  (chan_fault_q[head_q].elem),
+      .k_i           (ro_k_q),
+      .take_i        (ro_go && info.strided),
+      .row_pend_i    (row_pend_i),
+      .row_fill_i    (row_fill_i),
+      .row_err_i     (row_err_i),
+      .buf_rd_en_o   (g_rd_en),
+      .buf_rd_row_o  (g_rd_row),
+      .buf_rd_data_i (buf_rd_data_i),
+      .ready_o       (g_ready),
+      .data_o        (g_data),
+      .poison_o      (g_poison),
+      .err_o         (g_err),
+      .passed_o      (g_passed),
+      .event_o       (g_event)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= ro_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ro_go) begin
-      s1_q <= '{
-          rob_id: info.rob_id,
-          last: ro_last,
-          first: ro_k_q == '0,
-          k: ro_k_q,
-          eew: info.eew,
-          preg: info.vd_preg[ro_k_q[BeatIdxW-1:1]],
-          base_offset: info.base_offset,
-          low_bank: row0[0],
-          fill0: need0 && row_fill_i[row0],
-          fill1: need1 && row_fill_i[row1],
-          count0: info.base_offset == '0 || rel0 == 8'sd0 || ro_k_q == '0,
-          row0: row0,
-          sel_load: sel_load,
-          sel_ones: sel_ones,
-          old: old_q[old_rd_q],
-          fault: beat_fault,
-          kind: info.kind,
-          vd_read: info.vd_read
-      };
-    end
-  end
-
-  // SECDED on the two rows
-  logic [1:0][    BufW-1:0] code;
-  logic [1:0][BeatBits-1:0] word_data;
-  logic [1:0][NumLanes-1:0] word_ce;
-  logic [1:0][NumLanes-1:0] word_ue;
-
-  assign code[0] = buf_rd_data_i[s1_q.low_bank];
-  assign code[1] = buf_rd_data_i[!s1_q.low_bank];
-
-  for (genvar r = 0; r < 2; r++) begin : gen_row
-    for (genvar w = 0; w < NumLanes; w++) begin : gen_word
-      logic corrected;
-      logic uncorrectable;
-      logic poison;
-
-      ncv_secded_dec u_dec (
-          .code_i         (code[r][CodeW*w+:CodeW]),
-          .data_o         (word_data[r][64*w+:64]),
-          .corrected_o    (corrected),
-          .uncorrectable_o(uncorrectable),
-          .poison_o       (poison)
-      );
-
-      assign word_ce[r][w] = corrected;
-      assign word_ue[r][w] = uncorrectable || poison;
-    end
-  end
-
-  // Funnel shift by the base offset
-  logic       [ 2*BeatBits-1:0] pair_data;
-  logic       [2*BeatBytes-1:0] pair_poison;
-  beat_t                        load_data;
-  byte_mask_t                   load_poison;
-  beat_t                        merged;
-  lane_mask_t                   lane_poison;
-  byte_mask_t                   poison_hit;
-  vl_t                          poison_elem;
-  logic                         poison_found;
-
-  always_comb begin
-    pair_data = {word_data[1], word_data[0]};
-    for (int unsigned x = 0; x < 2 * BeatBytes; x++) begin
-      pair_poison[x] = (x < BeatBytes) ? (s1_q.fill0 && word_ue[0][x/8])
-                                       : (s1_q.fill1 && word_ue[1][(x-BeatBytes)/8]);
-    end
-    load_data   = BeatBits'(pair_data >> {s1_q.base_offset, 3'd0});
-    load_poison = BeatBytes'(pair_poison >> s1_q.base_offset);
-
-    lane_poison = '0;
-    for (int unsigned x = 0; x < BeatBytes; x++) begin
-      if (s1_q.sel_load[x]) begin
-        merged[8*x+:8] = load_data[8*x+:8];
-        lane_poison[x/8] |= load_poison[x];
-      end else if (s1_q.sel_ones[x]) begin
-        merged[8*x+:8] = 8'hff;
-      end else if (s1_q.vd_read) begin
-        merged[8*x+:8] = s1_q.old.data[8*x+:8];
-        lane_poison[x/8] |= s1_q.old.poison[x/8];
-      end else begin
-        merged[8*x+:8] = 8'hff;
-      end
-    end
-
-    poison_hit   = s1_q.sel_load & load_poison;
-    poison_found = |poison_hit;
-    poison_elem  = '0;
-    for (int x = BeatBytes - 1; x >= 0; x--) begin
-      if (poison_hit[x]) begin
-        poison_elem = byte_elem(s1_q.k, s1_q.eew, x);
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Status
-  // --------------------------------------------------------------------------
-
-  fault_t  hw_q;
-  fault_t  hw_d;
-  status_t s1_status;
-
-  always_comb begin
-    hw_d = s1_q.first ? '0 : hw_q;
-    if (poison_found && !hw_d.valid) begin
-      hw_d = '{valid: 1'b1, cause: CauseHwError, elem: poison_elem};
-    end
-
-    s1_status        = '0;
-    s1_status.rob_id = s1_q.rob_id;
-    if (s1_q.fault.valid && s1_q.kind == UnitFaultFirst && s1_q.fault.elem != '0
-        && s1_q.fault.cause != CauseHwError) begin
-      s1_status.vl_trim = 1'b1;
-      s1_status.trim_vl = s1_q.fault.elem;
-    end else if (s1_q.fault.valid) begin
-      s1_status.exc      = 1'b1;
-      s1_status.cause    = s1_q.fault.cause;
-      s1_status.exc_elem = elem_idx_t'(s1_q.fault.elem);
-    end else if (hw_d.valid) begin
-      s1_status.exc      = 1'b1;
-      s1_status.cause    = CauseHwError;
-      s1_status.exc_elem = elem_idx_t'(hw_d.elem);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hw_q <= '0;
-    end else if (s1_valid_q) begin
-      hw_q <= hw_d;
-    end
-  end
+  // The assembly runs only while a strided load is at the head, when the
+  // select reads no rows, so the buffer port and the error port are free.
+  assign buf_rd_en_o  = g_rd_en || (ro_go && (need0 || need1));
+  assign buf_rd_row_o = g_rd_en ? g_rd_row : row0;
+  assign event_o      = wb_event.valid ? wb_event : g_event;
 
   // ==========================================================================
-  // Write queue
+  // Merge and write
   // ==========================================================================
 
-  out_t [OutDepth-1:0] out_q;
-  logic [OutDepth-1:0] out_valid_q;
-  out_t [OutDepth-1:0] out_shift;
-  logic [OutDepth-1:0] out_keep;
-  logic [  OutDepth:0] out_slot;
-  logic                s1_push;
-  out_t                s1_out;
-
-  assign s1_push = s1_valid_q && !flush_hits(flush_i, s1_q.rob_id);
+  ld_beat_t beat;
 
   always_comb begin
-    s1_out           = '0;
-    s1_out.wr.preg   = s1_q.preg;
-    s1_out.wr.beat   = s1_q.k[0];
-    s1_out.wr.data   = merged;
-    s1_out.wr.poison = lane_poison;
-    s1_out.wr.rob_id = s1_q.rob_id;
-    s1_out.wr.last   = s1_q.last;
-    s1_out.k         = s1_q.k;
-    s1_out.status    = s1_status;
+    beat = '{
+        rob_id: info.rob_id,
+        last: ro_last,
+        first: ro_k_q == '0,
+        k: ro_k_q,
+        eew: info.eew,
+        preg: info.vd_preg[ro_k_q[BeatIdxW-1:1]],
+        base_offset: info.base_offset,
+        low_bank: row0[0],
+        fill0: need0 && row_fill_i[row0],
+        fill1: need1 && row_fill_i[row1],
+        count0: info.base_offset == '0 || rel0 == 8'sd0 || ro_k_q == '0,
+        row0: row0,
+        sel_load: sel_load,
+        sel_ones: sel_ones,
+        old: old_q[old_rd_q],
+        fault: beat_fault,
+        kind: info.kind,
+        vd_read: info.vd_read,
+        gathered: info.strided,
+        data: g_data,
+        data_poison: g_poison
+    };
   end
 
-  assign wr_valid_o = out_valid_q[0];
-  assign wr_o       = out_q[0].wr;
-  assign out_pop    = wr_valid_o && wr_ready_i;
-
-  // Pop, then drop flushed entries, then push behind the survivors
-  always_comb begin
-    out_count = '0;
-    for (int i = 0; i < OutDepth; i++) begin
-      out_count = out_count + (OutDepth + 1)'(out_valid_q[i]);
-    end
-
-    out_shift = out_q;
-    out_keep  = out_valid_q;
-    if (out_pop) begin
-      for (int i = 0; i < OutDepth - 1; i++) begin
-        out_shift[i] = out_q[i+1];
-        out_keep[i]  = out_valid_q[i+1];
-      end
-      out_keep[OutDepth-1] = 1'b0;
-    end
-
-    out_slot = '0;
-    for (int i = 0; i < OutDepth; i++) begin
-      out_keep[i] = out_keep[i] && !flush_hits(flush_i, out_shift[i].wr.rob_id);
-      out_slot    = out_slot + (OutDepth + 1)'(out_keep[i]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= '0;
-    end else begin
-      out_valid_q <= out_keep;
-      if (s1_push) begin
-        out_valid_q[out_slot[OutPtrW-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    out_q <= out_shift;
-    if (s1_push) begin
-      out_q[out_slot[OutPtrW-1:0]] <= s1_out;
-    end
-  end
-
-  // Status goes out the cycle after the last beat is handed to the VRF
-  logic    status_valid_q;
-  status_t status_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      status_valid_q <= 1'b0;
-    end else begin
-      status_valid_q <= out_pop && out_q[0].wr.last;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_pop && out_q[0].wr.last) begin
-      status_q <= out_q[0].status;
-    end
-  end
-
-  assign status_valid_o = status_valid_q && !flush_hits(flush_i, status_q.rob_id);
-  assign status_o       = status_q;
-
-  // ==========================================================================
-  // Load buffer errors
-  // ==========================================================================
-
-  logic [NumLanes-1:0] ce_words0;
-  logic [NumLanes-1:0] ce_words1;
-  logic [NumLanes-1:0] ue_words0;
-  logic [NumLanes-1:0] ue_words1;
-  logic [         3:0] ce_count;
-  logic [         3:0] ue_count;
-
-  // A row read by two destination beats is counted by the first of them
-  always_comb begin
-    ce_words0     = (s1_valid_q && s1_q.fill0 && s1_q.count0) ? word_ce[0] : '0;
-    ue_words0     = (s1_valid_q && s1_q.fill0 && s1_q.count0) ? word_ue[0] : '0;
-    ce_words1     = (s1_valid_q && s1_q.fill1) ? word_ce[1] : '0;
-    ue_words1     = (s1_valid_q && s1_q.fill1) ? word_ue[1] : '0;
-    ce_count      = 4'($countones({ce_words1, ce_words0}));
-    ue_count      = 4'($countones({ue_words1, ue_words0}));
-
-    event_o       = '0;
-    event_o.count = 3'(ue_count != '0 ? ue_count : ce_count);
-    if (ue_count > 4'd7 || (ue_count == '0 && ce_count > 4'd7)) begin
-      event_o.count = 3'd7;
-    end
-    event_o.valid = ue_count != '0 || ce_count != '0;
-    event_o.cls   = ue_count != '0 ? RasLdbUe : RasLdbCe;
-    event_o.loc   = RasLocW'({s1_q.row0, 2'd0});
-    for (int w = NumLanes - 1; w >= 0; w--) begin
-      if ((ue_count != '0) ? ue_words1[w] : ce_words1[w]) begin
-        event_o.loc = RasLocW'({s1_q.row0 + LdRowW'(1), 2'(w)});
-      end
-    end
-    for (int w = NumLanes - 1; w >= 0; w--) begin
-      if ((ue_count != '0) ? ue_words0[w] : ce_words0[w]) begin
-        event_o.loc = RasLocW'({s1_q.row0, 2'(w)});
-      end
-    end
-  end
+  ncv_mem_ldwb u_wb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .go_i          (ro_go),
+      .beat_i        (beat),
+      .room_o        (out_room),
+      .buf_rd_data_i (buf_rd_data_i),
+      .wr_valid_o    (wr_valid_o),
+      .wr_ready_i    (wr_ready_i),
+      .wr_o          (wr_o),
+      .status_valid_o(status_valid_o),
+      .status_o      (status_o),
+      .flush_i       (flush_i),
+      .event_o       (wb_event)
+  );
 
   // ==========================================================================
   // Assertions
@@ -858,49 +660,17 @@ module ncv_mem_readout
       old_pipe_q[VrfReadLatency-1].valid |-> rd_rsp_valid_i)
   else $error("VRF response missing");
 
-  a_no_push_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_push |-> out_slot < (OutDepth + 1)'(OutDepth))
-  else $error("read-out write queue overflow");
+  a_one_buffer_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wb_event.valid && g_event.valid))
+  else $error("strided and unit-stride buffer events in one cycle");
 
-  a_wr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o && !wr_ready_i && !flush_hits(
-      flush_i, wr_o.rob_id
-  ) |=> wr_valid_o && $stable(
-      wr_o
-  ))
-  else $error("load write changed while stalled");
+  a_one_buffer_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(g_rd_en && ro_go && (need0 || need1)))
+  else $error("strided assembly and read-out select read the buffer together");
 
   a_no_alloc_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_flush |-> !alloc_valid_i)
   else $error("rows allocated in the cycle a load is flushed");
-
-  // Every destination beat leaves once, in order, ending with last
-  logic    [BeatIdxW-1:0] beat_seen_q;
-  rob_id_t                beat_rob_q;
-  logic                   beat_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_seen_q <= '0;
-      beat_open_q <= 1'b0;
-      beat_rob_q  <= '0;
-    end else begin
-      if (beat_open_q && flush_hits(flush_i, beat_rob_q)) begin
-        beat_seen_q <= '0;
-        beat_open_q <= 1'b0;
-      end
-      if (out_pop) begin
-        beat_seen_q <= wr_o.last ? '0 : beat_seen_q + BeatIdxW'(1);
-        beat_open_q <= !wr_o.last;
-        beat_rob_q  <= wr_o.rob_id;
-      end
-    end
-  end
-
-  a_beats_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_pop |-> out_q[0].k == beat_seen_q && (!beat_open_q || wr_o.rob_id == beat_rob_q))
-  else $error("load destination beat skipped, repeated or interleaved");
 
   a_beats_per_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

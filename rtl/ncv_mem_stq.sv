@@ -72,10 +72,13 @@ module ncv_mem_stq
     vl_t        elem;
   } fault_t;
 
+  // Unit-stride entries keep the burst length and first window beat in
+  // detail, strided ones their first element piece
+  localparam int unsigned DetailW = 64 - BlockW;
+
   typedef struct packed {
-    logic [BlockW-1:0] block;
-    logic [1:0]        beats_m1;
-    logic [4:0]        vbeat;
+    logic [BlockW-1:0]  block;
+    logic [DetailW-1:0] detail;
   } aq_entry_t;
 
   // ==========================================================================
@@ -178,7 +181,10 @@ module ncv_mem_stq
           vstart: hdr_i.vstart,
           masked: hdr_i.masked,
           nregs: hdr_i.nregs,
-          base_offset: hdr_i.base_offset
+          base_offset: hdr_i.base_offset,
+          strided: hdr_i.mop == MopStrided,
+          stride_low: hdr_i.stride_low,
+          stride_small: hdr_i.stride_small
       };
       mask_q[slot_at(hdr_n_q)] <= hdr_i.mask;
     end
@@ -229,12 +235,13 @@ module ncv_mem_stq
   aq_entry_t aq_rd;
   logic      aq_rd_en;
 
-  assign aq_wr = '{block: req_block, beats_m1: req_i.beats_m1, vbeat: req_vbeat};
+  always_comb begin
+    aq_wr.block = req_block;
+    aq_wr.detail = info_q[cur_slot].strided ? DetailW'({req_i.upper, req_i.elem_first})
+                                            : {req_i.beats_m1, req_vbeat, (DetailW - 7)'(0)};
+  end
 
-  // The entry fills 58 of the 64 macro bits
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] aq_rd_raw;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ncv_ram_1r1w #(
       .Depth(AqDepth),
@@ -249,7 +256,7 @@ module ncv_mem_stq
       .wr_data_i(64'(aq_wr))
   );
 
-  assign aq_rd = aq_entry_t'(aq_rd_raw[$bits(aq_entry_t)-1:0]);
+  assign aq_rd = aq_entry_t'(aq_rd_raw);
 
   // ==========================================================================
   // Store data
@@ -384,6 +391,15 @@ module ncv_mem_stq
     logic  last;
   } aq_read_t;
 
+  // Detail fields of the entry read in the cycle before, by kind. The
+  // unit-stride layout leaves its low bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DetailW-1:0] detail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               rd_strided;
+
+  assign detail = aq_rd.detail;
+
   slot_t          drain_slot;
   aq_cnt_t        drain_idx_q;
   logic           drain_empty;
@@ -401,6 +417,7 @@ module ncv_mem_stq
   assign aq_rd_en    = drain_n_q < commit_n_q && !drain_empty
                        && (2'(job_count) + 2'(aq_read_q.valid) < 2'd2);
   assign job_push = aq_read_q.valid;
+  assign rd_strided = info_q[aq_read_q.slot].strided;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,8 +444,10 @@ module ncv_mem_stq
       '{
           slot: aq_read_q.slot,
           block: aq_rd.block,
-          beats_m1: aq_rd.beats_m1,
-          vbeat: aq_rd.vbeat,
+          beats_m1: rd_strided ? 2'd0 : detail[DetailW-1-:2],
+          vbeat: rd_strided ? 5'd0 : detail[DetailW-3-:5],
+          elem_first: rd_strided ? detail[ElemW-1:0] : '0,
+          upper: rd_strided && detail[ElemW],
           last: aq_read_q.last
       }
       ),

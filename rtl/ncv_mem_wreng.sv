@@ -69,6 +69,8 @@ module ncv_mem_wreng
     slot_t          slot;
     logic [1:0]     beats_m1;
     logic [4:0]     vbeat;
+    elem_idx_t      elem_first;
+    logic           upper;
     logic [IdW-1:0] id;
   } w_job_t;
 
@@ -98,17 +100,23 @@ module ncv_mem_wreng
   logic        [   IdW-1:0] event_id;
   logic        [PaddrW-1:0] event_addr;
 
-  assign job_info = info_i[job_i.slot];
+  assign job_info   = info_i[job_i.slot];
   assign reg_offset = 13'(signed'({1'b0, job_i.vbeat, 5'd0})) - 13'(job_info.base_offset);
-  assign win_lo = 13'(job_info.vstart) << job_info.eew;
-  assign win_hi = 13'(lim_i[job_i.slot]) << job_info.eew;
-  assign region_mask = region_bytes(
-      job_i.block[1:0], 3'(job_i.beats_m1) + 3'd1, reg_offset, win_lo, win_hi
-  );
+  assign win_lo     = 13'(job_info.vstart) << job_info.eew;
+  assign win_hi     = 13'(lim_i[job_i.slot]) << job_info.eew;
+  // A strided burst is marked with its whole beat, which only makes the
+  // overlap check more cautious
+  always_comb begin
+    region_mask =
+        region_bytes(job_i.block[1:0], 3'(job_i.beats_m1) + 3'd1, reg_offset, win_lo, win_hi);
+    if (job_info.strided) begin
+      region_mask = 128'({BeatBytes{1'b1}}) << {job_i.block[1:0], 5'd0};
+    end
+  end
 
-  assign issue = job_valid_i && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
+  assign issue       = job_valid_i && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
   assign job_ready_o = issue;
-  assign b_ready_o = 1'b1;
+  assign b_ready_o   = 1'b1;
 
   ncv_mem_wr_ids #(
       .NumIds   (NumWriteIds),
@@ -193,11 +201,11 @@ module ncv_mem_wreng
     b_dec   = '0;
     for (int t = 0; t < NumWriteIds; t++) begin
       if (track_q[t].valid && timeout && track_q[t].id == event_id) begin
-        track_d[t].valid = 1'b0;
+        track_d[t].valid       = 1'b0;
         b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
       end else if (track_q[t].valid && b_valid_i && track_q[t].id == IdW'(b_id_i)) begin
         if (track_q[t].order == '0) begin
-          track_d[t].valid = 1'b0;
+          track_d[t].valid       = 1'b0;
           b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
         end else begin
           track_d[t].order = track_q[t].order - IdW'(1);
@@ -255,16 +263,25 @@ module ncv_mem_wreng
       .Depth(WqDepth),
       .T    (w_job_t)
   ) u_wq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
       .push_valid_i(wq_push),
       .push_ready_o(wq_ready),
-      .push_data_i ('{slot: job_i.slot, beats_m1: job_i.beats_m1, vbeat: job_i.vbeat, id: id}),
-      .pop_valid_o (wq_valid),
-      .pop_ready_i (wq_pop),
-      .pop_data_o  (wq_head),
-      .count_o     (wq_count)
+      .push_data_i(
+      '{
+          slot: job_i.slot,
+          beats_m1: job_i.beats_m1,
+          vbeat: job_i.vbeat,
+          elem_first: job_i.elem_first,
+          upper: job_i.upper,
+          id: id
+      }
+      ),
+      .pop_valid_o(wq_valid),
+      .pop_ready_i(wq_pop),
+      .pop_data_o(wq_head),
+      .count_o(wq_count)
   );
 
   // ==========================================================================
@@ -284,6 +301,7 @@ module ncv_mem_wreng
   byte_mask_t               act1;
   byte_mask_t               strb;
   logic                     f_valid_q;
+  logic                     f_push;
   logic       [ OutDepth:0] out_count;
   logic                     out_pop;
   logic                     sel_go;
@@ -295,9 +313,56 @@ module ncv_mem_wreng
   assign d1          = 6'(wq_head.vbeat) + 6'(wj_q);
   assign d0          = d1 - 6'd1;
   assign group_beats = {1'b0, w_info.nregs, 1'b0};
-  assign need1       = d1 < group_beats;
-  assign need0       = w_info.base_offset != '0 && d1 != '0 && d0 < group_beats;
-  assign job_end     = wj_q == wq_head.beats_m1;
+  assign need1       = !w_info.strided && d1 < group_beats;
+  assign need0       = w_info.strided || (w_info.base_offset != '0 && d1 != '0 && d0 < group_beats);
+
+  // --------------------------------------------------------------------------
+  // Strided element walk
+  // --------------------------------------------------------------------------
+
+  // One element piece per cycle. The walk of a job starts from its first
+  // piece without a setup cycle.
+  logic                s_started_q;
+  vl_t                 s_elem_q;
+  logic  [        4:0] s_pos_q;
+  logic                s_upper_q;
+  vl_t                 s_elem;
+  logic  [        4:0] s_pos;
+  logic                s_upper;
+  walk_t               s_step;
+  logic                s_end;
+  logic                s_active;
+  logic  [StBeatW-1:0] s_beat;
+  logic  [        1:0] s_lane;
+
+  always_comb begin
+    s_elem = s_started_q ? s_elem_q : vl_t'(wq_head.elem_first);
+    s_upper = s_started_q ? s_upper_q : wq_head.upper;
+    s_pos = s_started_q ? s_pos_q :
+        walk_pos(w_info.base_offset, wq_head.elem_first[4:0], w_info.stride_low[4:0]);
+    s_step = walk_step(s_pos, s_upper, w_info.eew, w_info.stride_low, w_info.stride_small);
+    s_end = s_step.split || !s_step.stay || s_elem + vl_t'(1) == w_info.vl;
+    s_active = s_elem >= vl_t'(w_info.vstart) && s_elem < lim_i[wq_head.slot]
+               && (!w_info.masked || mask_i[wq_head.slot][s_elem[ElemW-1:0]]);
+    s_beat = StBeatW'((13'(s_elem) << w_info.eew) >> 5);
+    s_lane = 2'(s_elem << w_info.eew >> 3);
+  end
+
+  assign job_end = w_info.strided ? s_end : wj_q == wq_head.beats_m1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_started_q <= 1'b0;
+      s_elem_q    <= '0;
+      s_pos_q     <= '0;
+      s_upper_q   <= 1'b0;
+    end else if (sel_go && w_info.strided) begin
+      s_started_q <= !s_end;
+      s_elem_q    <= s_step.split ? s_elem : s_elem + vl_t'(1);
+      s_upper_q   <= s_step.split;
+      s_pos_q     <= s_step.split ? s_pos : s_step.next;
+    end
+  end
 
   always_comb begin
     act0 = need0 ? beat_active(
@@ -320,33 +385,40 @@ module ncv_mem_wreng
   end
 
   assign sel_go = wq_valid
-                  && (out_count - (OutDepth + 1)'(out_pop) + (OutDepth + 1)'(f_valid_q))
+                  && (out_count - (OutDepth + 1)'(out_pop) + (OutDepth + 1)'(f_push))
                      < (OutDepth + 1)'(OutDepth);
   assign wq_pop = sel_go && job_end;
 
   assign data_rd_en_o = sel_go && (need0 || need1);
-  assign data_rd_pos_o = data_base_i[wq_head.slot] + StBeatW'(d0);
+  assign data_rd_pos_o = data_base_i[wq_head.slot] + (w_info.strided ? s_beat : StBeatW'(d0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wj_q <= '0;
-    end else if (sel_go) begin
+    end else if (sel_go && !w_info.strided) begin
       wj_q <= job_end ? '0 : wj_q + 2'd1;
     end
   end
 
-  // A data beat read by two W beats in a row is counted once for RAS
-  logic count0;
+  // A data beat read by two W beats in a row is counted once for RAS, and
+  // so is a word read by consecutive strided elements
+  logic       count0;
+  logic [1:0] last_lane_q;
+  logic [3:0] lanes;
 
-  assign count0 = need0 && !(last_pos_valid_q && last_pos_q == data_rd_pos_o);
+  assign lanes = w_info.strided ? 4'(1 << s_lane) : '1;
+  assign count0 = need0 && !(last_pos_valid_q && last_pos_q == data_rd_pos_o
+                             && (!w_info.strided || last_lane_q == s_lane));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_pos_valid_q <= 1'b0;
       last_pos_q       <= '0;
+      last_lane_q      <= '0;
     end else if (sel_go) begin
-      last_pos_valid_q <= need1;
-      last_pos_q       <= data_rd_pos_o + StBeatW'(1);
+      last_pos_valid_q <= need1 || w_info.strided;
+      last_pos_q       <= data_rd_pos_o + StBeatW'(!w_info.strided);
+      last_lane_q      <= s_lane;
     end
   end
 
@@ -364,6 +436,13 @@ module ncv_mem_wreng
     logic               count0;
     byte_mask_t         strb;
     logic [StBeatW-1:0] pos;
+    logic               strided;
+    logic               active;
+    logic [4:0]         elem_pos;
+    logic               upper;
+    logic [4:0]         src;
+    eew_e               eew;
+    logic [3:0]         lanes;
   } f_t;
 
   f_t f_q;
@@ -387,7 +466,14 @@ module ncv_mem_wreng
           need1: need1,
           count0: count0,
           strb: strb,
-          pos: data_rd_pos_o
+          pos: data_rd_pos_o,
+          strided: w_info.strided,
+          active: s_active,
+          elem_pos: s_pos,
+          upper: s_upper,
+          src: 5'(s_elem << w_info.eew),
+          eew: w_info.eew,
+          lanes: lanes
       };
     end
   end
@@ -433,6 +519,57 @@ module ncv_mem_wreng
     beat_bad = |(w_ue & f_q.strb);
   end
 
+  // --------------------------------------------------------------------------
+  // Strided beat assembly
+  // --------------------------------------------------------------------------
+
+  // Each element places its bytes at its start in the block, which lies
+  // 32 bytes below the block for an upper piece
+  beat_t              acc_data_q;
+  byte_mask_t         acc_strb_q;
+  logic               acc_bad_q;
+  beat_t              acc_data;
+  byte_mask_t         acc_strb;
+  logic               acc_bad;
+  logic        [63:0] elem_data;
+  logic signed [ 7:0] start;
+  logic signed [ 7:0] dest;
+  always_comb begin
+    acc_data  = acc_data_q;
+    acc_strb  = acc_strb_q;
+    acc_bad   = acc_bad_q;
+    elem_data = 64'(word_data[0] >> {f_q.src, 3'd0});
+    start     = f_q.upper ? $signed({3'd0, f_q.elem_pos}) - 8'sd32 : $signed({3'd0, f_q.elem_pos});
+    for (int j = 0; j < 8; j++) begin
+      dest = start + 8'(j);
+      if (j < (1 << f_q.eew) && dest >= 8'sd0 && dest < 8'sd32 && f_q.active) begin
+        acc_data[8*dest[4:0]+:8] = elem_data[8*j+:8];
+        acc_strb[dest[4:0]]      = 1'b1;
+      end
+    end
+    if (f_q.active && word_ue[0][f_q.src[4:3]]) begin
+      acc_bad = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_strb_q <= '0;
+      acc_bad_q  <= 1'b0;
+    end else if (f_valid_q && f_q.strided) begin
+      acc_strb_q <= f_q.last ? '0 : acc_strb;
+      acc_bad_q  <= f_q.last ? 1'b0 : acc_bad;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f_valid_q && f_q.strided) begin
+      acc_data_q <= acc_data;
+    end
+  end
+
+  assign f_push = f_valid_q && (!f_q.strided || f_q.last);
+
   // ==========================================================================
   // W queue
   // ==========================================================================
@@ -471,7 +608,7 @@ module ncv_mem_wreng
     end else begin
       logic [OutDepth-1:0] valid_next;
       valid_next = out_pop ? {1'b0, out_valid_q[OutDepth-1:1]} : out_valid_q;
-      if (f_valid_q) begin
+      if (f_push) begin
         valid_next[out_slot[OutPtrW-1:0]] = 1'b1;
       end
       out_valid_q <= valid_next;
@@ -484,7 +621,15 @@ module ncv_mem_wreng
         out_q[i] <= out_q[i+1];
       end
     end
-    if (f_valid_q) begin
+    if (f_push && f_q.strided) begin
+      out_q[out_slot[OutPtrW-1:0]] <= '{
+          data: acc_data,
+          strb: acc_bad ? '0 : acc_strb,
+          last: 1'b1,
+          id: f_q.id,
+          slot: f_q.slot
+      };
+    end else if (f_push) begin
       out_q[out_slot[OutPtrW-1:0]] <= '{
           data: w_data,
           strb: beat_bad ? '0 : f_q.strb,
@@ -528,8 +673,8 @@ module ncv_mem_wreng
   logic [         3:0] ue_count;
 
   always_comb begin
-    ce0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] : '0;
-    ue0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ue[0] : '0;
+    ce0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] & f_q.lanes : '0;
+    ue0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ue[0] & f_q.lanes : '0;
     ce1               = (f_valid_q && f_q.need1) ? word_ce[1] : '0;
     ue1               = (f_valid_q && f_q.need1) ? word_ue[1] : '0;
     ce_count          = 4'($countones({ce1, ce0}));
@@ -591,7 +736,7 @@ module ncv_mem_wreng
   else $error("W changed while stalled");
 
   a_w_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f_valid_q |-> out_slot < (OutDepth + 1)'(OutDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f_push |-> out_slot < (OutDepth + 1)'(OutDepth))
   else $error("W queue overflow");
 
   a_track_room :

@@ -227,7 +227,8 @@ bool test_fma_chain(Harness &h) {
 
   // Figure
   h.checker.expect(watch.missing() == 0, h.cycle(),
-                   std::to_string(watch.missing()) + " final accumulator words never seen in the VRF");
+                   std::to_string(watch.missing()) +
+                       " final accumulator words never seen in the VRF");
   uint64_t dispatch = h.dispatch_cycles[first];
   uint64_t window   = watch.missing() == 0 ? watch.last() - dispatch + 1 : 0;
   uint64_t to_cmpl  = h.cmpl_cycles[last] - dispatch + 1;
@@ -240,6 +241,14 @@ bool test_fma_chain(Harness &h) {
               "at cycle %llu (%.1f%% to completion)\n",
               (unsigned long long)dispatch, (unsigned long long)watch.last(),
               (unsigned long long)h.cmpl_cycles[last], 100.0 * fmas / (4.0 * double(to_cmpl)));
+
+  std::vector<uint64_t> spacing;
+  for (size_t k = first + 1; k <= last; k++)
+    spacing.push_back(h.cmpl_cycles[k] - h.cmpl_cycles[k - 1]);
+  std::nth_element(spacing.begin(), spacing.begin() + spacing.size() / 2, spacing.end());
+  std::printf("       median completion spacing %llu cycles per vfmacc.vv (16 at four FMAs per "
+              "cycle)\n",
+              (unsigned long long)spacing[spacing.size() / 2]);
 
   // Register values through memory
   for (unsigned reg = 0; reg < 32; reg += 8) store_group(h, reg, kScratch + reg * 64);
@@ -262,10 +271,10 @@ struct GatherPhase {
 
 // Distinct 8-byte aligned offsets uniform over the table, each table word
 // random, so every gathered word is unique
-GatherPhase draw_phase(Harness &h, std::unordered_set<uint64_t> &used_offsets,
+GatherPhase draw_phase(Harness &h, unsigned gathers, std::unordered_set<uint64_t> &used_offsets,
                        std::unordered_set<uint64_t> &used_values) {
   GatherPhase phase;
-  phase.offsets.resize(kGatherCount);
+  phase.offsets.resize(gathers);
   for (auto &gather : phase.offsets) {
     while (gather.size() < kElements) {
       uint64_t offset = 8 * h.rng.below(kTableBytes / 8);
@@ -323,26 +332,44 @@ Window run_phase(Harness &h, VrfWatch &watch, size_t first, const char *name) {
 // The scheduled loop keeps three index groups (v8, v16, v24) loaded two
 // gathers ahead, and the simple loop loads v8 right before each gather. Both
 // windows run from the first dispatch of the loop to the VRF write of the
-// last gathered word. The model executes the gathers, so a unit that still
-// reports them illegal fails on the completion compare.
+// last gathered word.
 bool test_gather(Harness &h) {
   VrfMacros vrf;
   if (!open_vrf(h, vrf)) return false;
   target_setup(h);
 
+  // Phases 0 and 1 are the two loops, phase 2 a single probe gather
   std::unordered_set<uint64_t> used_offsets;
   std::unordered_set<uint64_t> used_values;
-  GatherPhase phases[2];
-  for (unsigned p = 0; p < 2; p++) {
-    phases[p] = draw_phase(h, used_offsets, used_values);
-    for (unsigned g = 0; g < kGatherCount; g++) preload_words(h, index_address(p, g), phases[p].offsets[g]);
+  GatherPhase phases[3];
+  for (unsigned p = 0; p < 3; p++) {
+    phases[p] = draw_phase(h, p == 2 ? 1 : kGatherCount, used_offsets, used_values);
+    for (unsigned g = 0; g < phases[p].offsets.size(); g++)
+      preload_words(h, index_address(p, g), phases[p].offsets[g]);
+  }
+
+  // One gather on its own. The model traps what the not-built list names,
+  // so a matching cause 2 passes the compare and is caught here instead.
+  size_t probe = h.program.size() + 1;
+  bool   executed = false;
+  h.program.push_back({make_m8(load(64, 8, 10), index_address(2, 0))});
+  h.program.push_back({make_m8(vluxei64(0, 8), kPage)});
+  store_group(h, 0, kScratch + 512);
+  h.after_commit = [&](size_t prog, const ncv::Completion &) { executed |= prog == probe; };
+  if (!start(h)) return false;
+  h.run_until_done();
+  h.after_commit = nullptr;
+  if (!h.checker.failed() && !executed)
+    h.checker.fail(h.cycle(), "vluxei64.v completed with an exception, as the model expects for an "
+                              "instruction that is not built (cause 2)");
+  if (h.checker.failed()) {
+    std::printf("TARGET vluxei64 gather: not measured, the probe gather failed\n");
+    return false;
   }
 
   // Indices of the first three gathers, outside the window
   for (unsigned g = 0; g < 3; g++)
     h.program.push_back({make_m8(load(64, 8 + 8 * g, 10), index_address(0, g))});
-  if (!start(h)) return false;
-  h.model.trap_unbuilt = false;
   h.run_until_done();
   if (h.checker.failed()) return false;
 

@@ -15,6 +15,7 @@ SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
            $(ROOT)/rtl/ncv_agu_ffs.sv \
            $(ROOT)/rtl/ncv_agu_tlb.sv \
            $(ROOT)/rtl/ncv_agu_miss.sv \
+           $(ROOT)/rtl/ncv_agu_stride.sv \
            $(ROOT)/rtl/ncv_agu.sv \
            ncv_agu_tb.sv
 

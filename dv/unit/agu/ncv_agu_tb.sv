@@ -24,6 +24,7 @@ module ncv_agu_tb
     input  logic [ 8:0] uop_vstart_i,
     input  logic        uop_masked_i,
     input  logic [63:0] uop_base_i,
+    input  logic [63:0] uop_stride_i,
     input  logic [ 5:0] uop_v0_preg_i,
     input  logic [47:0] uop_vd_preg_i,
 
@@ -68,6 +69,8 @@ module ncv_agu_tb
     output logic [  5:0] hdr_first_row_o,
     output logic [  5:0] hdr_first_beat_o,
     output logic [  6:0] hdr_row_count_o,
+    output logic [  6:0] hdr_stride_low_o,
+    output logic         hdr_stride_small_o,
 
     // Channel, request
     output logic [ 5:0] req_rob_id_o,
@@ -81,6 +84,8 @@ module ncv_agu_tb
     output logic [ 8:0] req_fault_elem_o,
     output logic        req_skip_o,
     output logic        req_last_o,
+    output logic [ 8:0] req_elem_first_o,
+    output logic        req_upper_o,
 
     // Load rows
     input  logic [6:0] rows_free_i,
@@ -121,6 +126,7 @@ module ncv_agu_tb
     ruop.uop.masked   = uop_masked_i;
     ruop.uop.vd_read  = 1'b1;
     ruop.uop.scalar   = uop_base_i;
+    ruop.uop.scalar2  = uop_stride_i;
     ruop.v0_preg      = uop_v0_preg_i;
     ruop.vd_preg      = uop_vd_preg_i;
     ruop.vd_old_preg  = uop_vd_preg_i;
@@ -145,39 +151,43 @@ module ncv_agu_tb
     mmu_rsp.fault  = mmu_fault_e'(mmu_rsp_fault_i);
   end
 
-  assign lsu_is_insn_o     = xfer.is_insn;
-  assign hdr_rob_id_o      = xfer.insn.rob_id;
-  assign hdr_store_o       = xfer.insn.is_store;
-  assign hdr_eew_o         = xfer.insn.eew;
-  assign hdr_vl_o          = xfer.insn.vl;
-  assign hdr_vstart_o      = xfer.insn.vstart;
-  assign hdr_masked_o      = xfer.insn.masked;
-  assign hdr_nregs_o       = xfer.insn.nregs;
-  assign hdr_mask_o        = xfer.insn.mask;
-  assign hdr_mask_poison_o = xfer.insn.mask_poison;
-  assign hdr_base_offset_o = xfer.insn.base_offset;
-  assign hdr_first_row_o   = xfer.insn.first_row;
-  assign hdr_first_beat_o  = xfer.insn.first_beat;
-  assign hdr_row_count_o   = xfer.insn.row_count;
+  assign lsu_is_insn_o      = xfer.is_insn;
+  assign hdr_rob_id_o       = xfer.insn.rob_id;
+  assign hdr_store_o        = xfer.insn.is_store;
+  assign hdr_eew_o          = xfer.insn.eew;
+  assign hdr_vl_o           = xfer.insn.vl;
+  assign hdr_vstart_o       = xfer.insn.vstart;
+  assign hdr_masked_o       = xfer.insn.masked;
+  assign hdr_nregs_o        = xfer.insn.nregs;
+  assign hdr_mask_o         = xfer.insn.mask;
+  assign hdr_mask_poison_o  = xfer.insn.mask_poison;
+  assign hdr_base_offset_o  = xfer.insn.base_offset;
+  assign hdr_first_row_o    = xfer.insn.first_row;
+  assign hdr_first_beat_o   = xfer.insn.first_beat;
+  assign hdr_row_count_o    = xfer.insn.row_count;
+  assign hdr_stride_low_o   = xfer.insn.stride_low;
+  assign hdr_stride_small_o = xfer.insn.stride_small;
 
-  assign req_rob_id_o      = xfer.req.rob_id;
-  assign req_store_o       = xfer.req.is_store;
-  assign req_paddr_o       = xfer.req.paddr;
-  assign req_beats_m1_o    = xfer.req.beats_m1;
-  assign req_reg_offset_o  = xfer.req.reg_offset;
-  assign req_row_o         = xfer.req.row;
-  assign req_fault_o       = xfer.req.fault;
-  assign req_cause_o       = xfer.req.cause;
-  assign req_fault_elem_o  = xfer.req.fault_elem;
-  assign req_skip_o        = xfer.req.skip;
-  assign req_last_o        = xfer.req.last;
+  assign req_rob_id_o       = xfer.req.rob_id;
+  assign req_store_o        = xfer.req.is_store;
+  assign req_paddr_o        = xfer.req.paddr;
+  assign req_beats_m1_o     = xfer.req.beats_m1;
+  assign req_reg_offset_o   = xfer.req.reg_offset;
+  assign req_row_o          = xfer.req.row;
+  assign req_fault_o        = xfer.req.fault;
+  assign req_cause_o        = xfer.req.cause;
+  assign req_fault_elem_o   = xfer.req.fault_elem;
+  assign req_skip_o         = xfer.req.skip;
+  assign req_last_o         = xfer.req.last;
+  assign req_elem_first_o   = xfer.req.elem_first;
+  assign req_upper_o        = xfer.req.upper;
 
-  assign lsu_rsp.rows_free = rows_free_i;
-  assign lsu_rsp.row_tail  = row_tail_i;
+  assign lsu_rsp.rows_free  = rows_free_i;
+  assign lsu_rsp.row_tail   = row_tail_i;
 
-  assign flush.valid       = flush_valid_i;
-  assign flush.all         = flush_all_i;
-  assign flush.rob_id      = flush_rob_id_i;
+  assign flush.valid        = flush_valid_i;
+  assign flush.all          = flush_all_i;
+  assign flush.rob_id       = flush_rob_id_i;
 
   // --------------------------------------------------------------------------
   // Device under test

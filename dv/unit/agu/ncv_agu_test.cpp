@@ -146,6 +146,8 @@ struct Burst {
   int beats = 0;
   int vbeat = 0;
   int reg_offset = 0;
+  int elem_first = 0;
+  bool upper = false;
   bool skip = false;
   bool fault = false;
   unsigned cause = 0;
@@ -166,6 +168,7 @@ struct Instr {
   int vstart = 0;
   bool masked = false;
   uint64_t base = 0;
+  int64_t stride = 0;
   int v0_preg = 0;
   std::array<uint8_t, 512> mask{};
   uint8_t poison = 0;
@@ -199,11 +202,75 @@ bool elem_live(const Instr& in, int e) {
   return in.mask[e] || ((in.poison >> (e / 64)) & 1);
 }
 
+// Fault, skip and translation of one burst from its active elements
+void finish_burst(Instr& in, Burst& burst, bool live, bool poison, unsigned lowest,
+                  const PageTable& table) {
+  burst.skip = !live;
+  burst.fault_elem = lowest;
+  if (live && poison) {
+    burst.fault = true;
+    burst.cause = kCauseHwError;
+  } else if (live) {
+    burst.cause = table.cause(burst.vaddr, in.store);
+    burst.fault = burst.cause != 0;
+    if (!burst.fault) burst.paddr = table.paddr(burst.vaddr) & ((1ull << 56) - 1);
+  }
+  if (burst.fault && in.fault_index < 0) in.fault_index = int(in.bursts.size());
+  in.bursts.push_back(burst);
+}
+
+// Strided access: every element at base + e * stride, an element that runs
+// into the next 32-byte block split in two pieces, and consecutive pieces in
+// one block sent as one single-beat request
+void build_strided(Instr& in, const PageTable& table) {
+  const int eb = 1 << in.eew;
+  struct Piece {
+    uint64_t block;
+    int elem;
+    bool upper;
+  };
+  std::vector<Piece> pieces;
+  for (int e = in.vstart; e < in.vl; e++) {
+    uint64_t addr = in.base + uint64_t(in.stride) * uint64_t(e);
+    pieces.push_back({addr >> 5, e, false});
+    if ((addr & 31) + uint64_t(eb) > 32) pieces.push_back({(addr >> 5) + 1, e, true});
+  }
+  size_t k = 0;
+  while (k < pieces.size()) {
+    Burst burst;
+    burst.vaddr = pieces[k].block << 5;
+    burst.beats = 1;
+    burst.vbeat = int(in.bursts.size());
+    burst.elem_first = pieces[k].elem;
+    burst.upper = pieces[k].upper;
+    bool live = false;
+    bool poison = false;
+    unsigned lowest = 0;
+    while (k < pieces.size() && (pieces[k].block << 5) == burst.vaddr) {
+      int e = pieces[k].elem;
+      if (elem_live(in, e)) {
+        if (!live) lowest = unsigned(e);
+        live = true;
+        if (in.masked && ((in.poison >> (e / 64)) & 1)) poison = true;
+      }
+      k++;
+    }
+    finish_burst(in, burst, live, poison, lowest, table);
+  }
+  in.first_beat = 0;
+  in.row_count = int(in.bursts.size());
+}
+
 void build_model(Instr& in, const PageTable& table) {
-  in.supported = (in.mop == kMopUnit) && (in.kind == kKindWhole || in.nf == 0);
+  bool strided = in.mop == kMopStrided && in.nf == 0;
+  in.supported = ((in.mop == kMopUnit) && (in.kind == kKindWhole || in.nf == 0)) || strided;
   in.bursts.clear();
   in.fault_index = -1;
   if (!in.supported) return;
+  if (strided) {
+    build_strided(in, table);
+    return;
+  }
   const int eb = 1 << in.eew;
   const int off = int(in.base & 31);
   const int start = in.vstart * eb;
@@ -232,18 +299,7 @@ void build_model(Instr& in, const PageTable& table) {
       live = true;
       if (in.masked && ((in.poison >> (e / 64)) & 1)) poison = true;
     }
-    burst.skip = !live;
-    burst.fault_elem = lowest;
-    if (live && poison) {
-      burst.fault = true;
-      burst.cause = kCauseHwError;
-    } else if (live) {
-      burst.cause = table.cause(va, in.store);
-      burst.fault = burst.cause != 0;
-      if (!burst.fault) burst.paddr = table.paddr(va) & ((1ull << 56) - 1);
-    }
-    if (burst.fault && in.fault_index < 0) in.fault_index = int(in.bursts.size());
-    in.bursts.push_back(burst);
+    finish_burst(in, burst, live, poison, lowest, table);
     va += 32ull * burst.beats;
     vbeat += burst.beats;
     left -= burst.beats;
@@ -271,7 +327,7 @@ struct Counters {
   long instrs = 0, loads = 0, stores = 0, masked = 0, skips = 0, poison = 0;
   long page_faults = 0, access_faults = 0, unsupported = 0, mmu_requests = 0;
   long out_of_order = 0, flushes = 0, flush_cur = 0, remaps = 0, final_skips = 0;
-  long large_pages = 0;
+  long large_pages = 0, strided = 0, split_elems = 0;
 };
 
 class Bench {
@@ -322,6 +378,7 @@ class Bench {
   }
 
   Instr make_random();
+  void make_strided(Instr& in);
   Instr make_bandwidth(uint64_t base);
   void reset();
   void step();
@@ -338,7 +395,9 @@ Instr Bench::make_random() {
   in.id = next_id_;
   in.store = rand_pct(40);
   int form = rand_range(0, 99);
-  if (form < 72) {
+  if (form < 16) {
+    make_strided(in);
+  } else if (form < 72) {
     in.eew = rand_range(0, 3);
     static const int kEmul[] = {0, 1, 2, 3, 5, 6, 7};
     in.emul = kEmul[rand_range(0, 6)];
@@ -367,7 +426,7 @@ Instr Bench::make_random() {
   } else {
     static const int kMop[] = {kMopIdxUnord, kMopStrided, kMopIdxOrd, kMopUnit};
     in.mop = kMop[rand_range(0, 3)];
-    in.nf = (in.mop == kMopUnit) ? rand_range(1, 7) : rand_range(0, 1);
+    in.nf = (in.mop == kMopUnit || in.mop == kMopStrided) ? rand_range(1, 7) : rand_range(0, 1);
     in.eew = rand_range(0, 3);
     in.vl = rand_range(1, kVlenBytes >> in.eew);
     in.vstart = rand_range(0, in.vl - 1);
@@ -390,7 +449,37 @@ Instr Bench::make_random() {
     in.base = kRegion1G + (uint64_t(rng_()) & 0x3fffff00ull) + uint64_t(rand_range(0, 255));
   }
   if (rand_pct(8)) in.base = 0x0000100000000000ull + uint64_t(rand_range(0, 8191));
+  // A negative stride walks down from the top of its span
+  if (in.mop == kMopStrided && in.stride < 0 && rand_pct(80)) {
+    in.base += uint64_t(-in.stride) * uint64_t(in.vl);
+  }
   return in;
+}
+
+void Bench::make_strided(Instr& in) {
+  in.mop = kMopStrided;
+  in.eew = rand_range(0, 3);
+  static const int kEmul[] = {0, 1, 2, 3, 5, 6, 7};
+  in.emul = kEmul[rand_range(0, 6)];
+  int vlmax = (in.emul & 4) ? (kVlenBytes >> (8 - in.emul)) >> in.eew
+                            : (emul_regs(in.emul) * kVlenBytes) >> in.eew;
+  if (vlmax < 1) {
+    in.emul = 0;
+    vlmax = kVlenBytes >> in.eew;
+  }
+  in.vl = rand_range(1, vlmax);
+  in.vstart = rand_pct(75) ? 0 : rand_range(0, in.vl - 1);
+  in.masked = rand_pct(40);
+  const int eb = 1 << in.eew;
+  switch (rand_range(0, 6)) {
+    case 0: in.stride = 0; break;
+    case 1: in.stride = eb; break;
+    case 2: in.stride = -eb; break;
+    case 3: in.stride = rand_range(-40, 40); break;
+    case 4: in.stride = rand_range(-300, 300); break;
+    case 5: in.stride = rand_pct(50) ? 31 : -31; break;
+    default: in.stride = (rand_pct(50) ? 1 : -1) * int64_t(rand_range(1000, 5000)); break;
+  }
 }
 
 Instr Bench::make_bandwidth(uint64_t base) {
@@ -438,8 +527,14 @@ void Bench::on_header() {
   in->first_row = dut_->hdr_first_row_o;
   char buf[256];
   int nregs = std::min(8, emul_regs(in->emul) * (in->nf + 1));
-  int row_count = in->supported ? in->row_count : 0;
-  int first_beat = in->supported ? in->first_beat : 0;
+  bool strided = in->supported && in->mop == kMopStrided;
+  int row_count = (in->supported && !strided) ? in->row_count : 0;
+  int first_beat = (in->supported && !strided) ? in->first_beat : 0;
+  bool small = in->stride >= -64 && in->stride < 64;
+  if (strided && (int(dut_->hdr_stride_low_o) != int(in->stride & 127) ||
+                  bool(dut_->hdr_stride_small_o) != small)) {
+    fail("strided header stride fields");
+  }
   bool mask_used = in->masked && in->supported;
   bool poisoned = mask_used && in->poison != 0;
   bool mask_ok = true;
@@ -493,20 +588,30 @@ void Bench::on_request() {
     if (!last || !skip || fault) fail("only a final skip may follow a fault");
     count_.final_skips++;
   } else {
+    // Unit-stride bursts are named by their offset, strided ones by their
+    // first element piece
+    bool strided = in->mop == kMopStrided;
+    int key = strided ? 2 * int(dut_->req_elem_first_o) + int(dut_->req_upper_o) : reg_offset;
     int index = -1;
     for (size_t k = 0; k < in->bursts.size(); k++) {
-      if (in->bursts[k].reg_offset == reg_offset) index = int(k);
+      const Burst& burst = in->bursts[k];
+      int burst_key = strided ? 2 * burst.elem_first + int(burst.upper) : burst.reg_offset;
+      if (burst_key == key) index = int(k);
     }
     if (index < 0) {
-      std::snprintf(buf, sizeof buf, "request at offset %d matches no burst", reg_offset);
+      std::snprintf(buf, sizeof buf, "request at offset %d element %u.%d matches no burst",
+                    reg_offset, dut_->req_elem_first_o, int(dut_->req_upper_o));
       fail(buf);
       return;
     }
     Burst& burst = in->bursts[size_t(index)];
     if (burst.seen) fail("burst sent twice");
     burst.seen = true;
-    if (reg_offset < in->last_offset) count_.out_of_order++;
-    in->last_offset = std::max(in->last_offset, reg_offset);
+    if (strided && reg_offset != 0) fail("strided request with a register offset");
+    if (strided && burst.upper) count_.split_elems++;
+    int order = strided ? index : reg_offset;
+    if (order < in->last_offset) count_.out_of_order++;
+    in->last_offset = std::max(in->last_offset, order);
     bool final_burst = index == int(in->bursts.size()) - 1;
     int expect_row = int((in->first_row + burst.vbeat - in->first_beat) % kRows);
     if (int(dut_->req_beats_m1_o) != burst.beats - 1 ||
@@ -565,6 +670,7 @@ void Bench::on_request() {
     count_.instrs++;
     (in->store ? count_.stores : count_.loads)++;
     if (in->masked) count_.masked++;
+    if (in->supported && in->mop == kMopStrided) count_.strided++;
   }
 }
 
@@ -603,6 +709,7 @@ void Bench::step() {
     dut.uop_vstart_i = unsigned(in.vstart);
     dut.uop_masked_i = in.masked;
     dut.uop_base_i = in.base;
+    dut.uop_stride_i = uint64_t(in.stride);
     dut.uop_v0_preg_i = unsigned(in.v0_preg);
     dut.uop_vd_preg_i = 0x123456789abull;
   }
@@ -900,11 +1007,11 @@ int Bench::run() {
   std::printf(
       "instrs %ld (loads %ld stores %ld masked %ld unsupported %ld) skips %ld final skips %ld\n"
       "faults: poison %ld page %ld access %ld; mmu requests %ld, out of order %ld, large pages %ld\n"
-      "flushes %ld (current %ld), remaps %ld\n",
+      "flushes %ld (current %ld), remaps %ld, strided %ld (split elements %ld)\n",
       count_.instrs, count_.loads, count_.stores, count_.masked, count_.unsupported, count_.skips,
       count_.final_skips, count_.poison, count_.page_faults, count_.access_faults,
       count_.mmu_requests, count_.out_of_order, count_.large_pages, count_.flushes,
-      count_.flush_cur, count_.remaps);
+      count_.flush_cur, count_.remaps, count_.strided, count_.split_elems);
 
   // A run that never reached a case has not tested it
   const std::pair<const char*, long> needed[] = {
@@ -913,7 +1020,8 @@ int Bench::run() {
       {"poison faults", count_.poison}, {"page faults", count_.page_faults},
       {"access faults", count_.access_faults}, {"out-of-order bursts", count_.out_of_order},
       {"flushes of a live instruction", count_.flush_cur}, {"remaps", count_.remaps},
-      {"unsupported forms", count_.unsupported}, {"final skips", count_.final_skips}};
+      {"unsupported forms", count_.unsupported}, {"final skips", count_.final_skips},
+      {"strided instructions", count_.strided}, {"split strided elements", count_.split_elems}};
   for (const auto& item : needed) {
     if (item.second == 0) fail(std::string("case never reached: ") + item.first);
   }

@@ -112,6 +112,8 @@ module ncv_mem_tb;
     bit              ff;
     int unsigned     nregs;
     longint unsigned base;
+    bit              strided;
+    longint          stride;
     int unsigned     vd_preg[MaxGroup];
     int unsigned     vd_old_preg[MaxGroup];
     int              fault_burst;
@@ -152,6 +154,13 @@ module ncv_mem_tb;
     return e >= insns[id].vstart && e < insns[id].vl && (!insns[id].masked || insns[id].mask[e]);
   endfunction
 
+  // Address of byte j of element e
+  function automatic longint unsigned elem_addr(int id, int e, int j);
+    longint step;
+    step = insns[id].strided ? insns[id].stride : longint'(1 << insns[id].eew);
+    return insns[id].base + longint'(e) * step + longint'(j);
+  endfunction
+
   // Lowest fault the reference expects: the injected translation fault and
   // the lowest active element with a byte in an error block
   function automatic int expected_fault(int id, output exc_cause_e cause);
@@ -167,7 +176,7 @@ module ncv_mem_tb;
     for (int e = 0; e < int'(insns[id].vl); e++) begin
       if (elem_active(id, e) && (f < 0 || e < f)) begin
         for (int b = 0; b < eb; b++) begin
-          if (err_block.exists((insns[id].base + 64'(e * eb + b)) >> 5)) begin
+          if (err_block.exists(elem_addr(id, e, b) >> 5)) begin
             f     = e;
             cause = CauseLoadAccess;
           end
@@ -197,7 +206,7 @@ module ncv_mem_tb;
       end else if (insns[id].masked && !insns[id].mask[e]) begin
         expect_byte = insns[id].vma ? 8'hff : vrf_model[insns[id].vd_old_preg[k/2]][8*(b%64)+:8];
       end else begin
-        expect_byte = ref_byte(insns[id].base + longint'(b));
+        expect_byte = ref_byte(elem_addr(id, e, b % eb));
       end
       got = insns[id].data[b];
       if (got !== expect_byte) begin
@@ -244,7 +253,7 @@ module ncv_mem_tb;
     for (int e = 0; e < lim; e++) begin
       if (elem_active(id, e)) begin
         for (int b = 0; b < eb; b++) begin
-          ref_mem[insns[id].base+64'(e*eb+b)] = insns[id].data[e*eb+b];
+          ref_mem[elem_addr(id, e, b)] = insns[id].data[e*eb+b];
         end
       end
     end
@@ -569,6 +578,140 @@ module ncv_mem_tb;
     if (insns[id].fault_burst >= burst) insns[id].fault_burst = -1;
   endtask
 
+  typedef struct {
+    longint unsigned block;
+    int              elem;
+    bit              upper;
+  } piece_t;
+
+  // Strided access from the V specification: element e at base + e * stride,
+  // an element crossing a 32-byte block split in two pieces, and the pieces
+  // of consecutive elements in one block sent as one single-beat request.
+  // Translation is the identity.
+  // With flush_after set, everything is flushed in place of that request,
+  // as the ROB would do, and the access stops there.
+  task automatic issue_strided(int id, int flush_after = -1);
+    lsu_insn_t       hdr;
+    lsu_req_t        req;
+    piece_t          pieces      [$];
+    int              eb;
+    int              k;
+    int              n;
+    int              low;
+    int              count;
+    bit              live;
+    bit              faulted;
+    longint unsigned addr;
+    longint unsigned block;
+    int              first_elem;
+    bit              first_upper;
+
+    eb = 1 << insns[id].eew;
+    for (int e = int'(insns[id].vstart); e < int'(insns[id].vl); e++) begin
+      addr = elem_addr(id, e, 0);
+      pieces.push_back('{block: addr >> 5, elem: e, upper: 1'b0});
+      if (int'(addr % 32) + eb > 32)
+        pieces.push_back('{block: (addr >> 5) + 1, elem: e, upper: 1'b1});
+    end
+    count = 0;
+    for (int i = 0; i < pieces.size(); i++) begin
+      if (i == 0 || pieces[i].block != pieces[i-1].block) count++;
+    end
+
+    hdr              = '0;
+    hdr.rob_id       = rob_id_t'(id);
+    hdr.is_store     = insns[id].is_store;
+    hdr.mop          = MopStrided;
+    hdr.kind         = UnitNormal;
+    hdr.eew          = eew_e'(insns[id].eew);
+    hdr.vl           = vl_t'(insns[id].vl);
+    hdr.vstart       = elem_idx_t'(insns[id].vstart);
+    hdr.masked       = insns[id].masked;
+    hdr.vta          = insns[id].vta;
+    hdr.vma          = insns[id].vma;
+    hdr.vd_read      = 1'b1;
+    hdr.nregs        = 4'(insns[id].nregs);
+    hdr.mask         = insns[id].masked ? insns[id].mask : '1;
+    hdr.base_offset  = 5'(insns[id].base % 32);
+    hdr.stride_low   = 7'(insns[id].stride);
+    hdr.stride_small = insns[id].stride >= -64 && insns[id].stride < 64;
+    for (int i = 0; i < MaxGroup; i++) begin
+      hdr.vd_preg[i]     = preg_t'(insns[id].vd_preg[i]);
+      hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
+    end
+
+    @(negedge clk);
+    hdr.first_row = insns[id].is_store ? '0 : lsu_rsp.row_tail;
+    send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
+
+    k       = 0;
+    n       = 0;
+    faulted = 1'b0;
+    while (k < pieces.size()) begin
+      block       = pieces[k].block;
+      first_elem  = pieces[k].elem;
+      first_upper = pieces[k].upper;
+      low         = -1;
+      live        = 1'b0;
+      while (k < pieces.size() && pieces[k].block == block) begin
+        if (elem_active(id, pieces[k].elem) && low < 0) low = pieces[k].elem;
+        if (elem_active(id, pieces[k].elem)) live = 1'b1;
+        k++;
+      end
+
+      if (n == flush_after) begin
+        flush = '{valid: 1'b1, all: 1'b1, rob_id: '0};
+        @(negedge clk);
+        flush = '0;
+        return;
+      end
+
+      req            = '0;
+      req.rob_id     = rob_id_t'(id);
+      req.is_store   = insns[id].is_store;
+      req.paddr      = PaddrW'(block << 5);
+      req.elem_first = elem_idx_t'(first_elem);
+      req.upper      = first_upper;
+      req.last       = (n == count - 1);
+      if (n == insns[id].fault_burst && (faulted || !live)) begin
+        insns[id].fault_burst++;
+      end
+      if (faulted || !live) begin
+        req.paddr = '0;
+        req.skip  = 1'b1;
+      end else if (n == insns[id].fault_burst) begin
+        req.paddr            = '0;
+        req.fault            = 1'b1;
+        req.cause            = insns[id].fault_cause;
+        req.fault_elem       = elem_idx_t'(low);
+        insns[id].fault_elem = low;
+        faulted              = 1'b1;
+      end
+
+      if (!insns[id].is_store) begin
+        while (int'(lsu_rsp.rows_free) < 1) @(negedge clk);
+        req.row = lsu_rsp.row_tail;
+      end
+      if (faulted && !req.fault && !req.last) begin
+        if (!insns[id].is_store) begin
+          alloc_valid = 1'b1;
+          alloc_count = 3'd1;
+          @(negedge clk);
+          alloc_valid = 1'b0;
+        end
+      end else begin
+        if (faulted && !req.fault) begin
+          req.skip  = 1'b1;
+          req.paddr = '0;
+        end
+        send('{is_insn: 1'b0, insn: '0, req: req}, insns[id].is_store ? 0 : 1);
+        if (!req.skip && !req.fault) bursts_of[id]++;
+      end
+      n++;
+    end
+    if (insns[id].fault_burst >= count) insns[id].fault_burst = -1;
+  endtask
+
   // Store data beats, in program order
   int store_order[$];
 
@@ -755,11 +898,11 @@ module ncv_mem_tb;
   task automatic test_store_load_order();
     int st;
     int ld;
-    st = new_insn(1'b1, 3, 2, 64'h3000_0010, 1'b0, 0);
+    st           = new_insn(1'b1, 3, 2, 64'h3000_0010, 1'b0, 0);
     insns[st].vl = 16;
     store_order.push_back(st);
     issue(st);
-    ld = new_insn(1'b0, 2, 1, 64'h3000_0020, 1'b0, 0);
+    ld           = new_insn(1'b0, 2, 1, 64'h3000_0020, 1'b0, 0);
     insns[ld].vl = 16;
     fork
       issue(ld);
@@ -817,6 +960,165 @@ module ncv_mem_tb;
     check_memory(64'h1000_0000, 64'h1010_2000);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Strided tests
+  // --------------------------------------------------------------------------
+
+  function automatic longint pick_stride(int eew);
+    int eb;
+    eb = 1 << eew;
+    case ($urandom_range(
+        6
+    ))
+      0: return 0;
+      1: return longint'(eb);
+      2: return -longint'(eb);
+      3: return longint'($urandom_range(80)) - 40;
+      4: return ($urandom_range(1) != 0) ? 31 : -31;
+      5: return longint'($urandom_range(600)) - 300;
+      default: return (($urandom_range(1) != 0) ? 1 : -1) * longint'($urandom_range(5000, 1000));
+    endcase
+  endfunction
+
+  function automatic int new_strided(bit is_store, int n, bit masked, int vstart_max);
+    int id;
+    id = new_insn(is_store, $urandom_range(3), 1 << $urandom_range(3), random_base(n % 16), masked,
+                  vstart_max);
+    insns[id].strided = 1'b1;
+    insns[id].stride = pick_stride(insns[id].eew);
+    if (insns[id].stride < 0) insns[id].base += longint'(-insns[id].stride) * insns[id].vl;
+    return id;
+  endfunction
+
+  task automatic test_strided_loads(int count, bit masked);
+    int id;
+    for (int n = 0; n < count; n++) begin
+      id = new_strided(1'b0, n, masked, 20);
+      issue_strided(id);
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+    end
+  endtask
+
+  // Stores overlap only with a zero stride. The reference then writes the
+  // elements in order, as the write engine does.
+  task automatic test_strided_stores(int count, bit masked);
+    int id;
+    for (int n = 0; n < count; n++) begin
+      id = new_strided(1'b1, n, masked, 20);
+      store_order.push_back(id);
+      issue_strided(id);
+      wait_status(id);
+      if (insns[id].status.exc) fail($sformatf("strided store %0d unexpected exception", id));
+      commit_store_now(id);
+      insns[id].used = 1'b0;
+    end
+    wait_idle();
+    check_written();
+  endtask
+
+  task automatic test_strided_faults();
+    int id;
+    for (int n = 0; n < 24; n++) begin
+      id = new_strided(n % 3 == 2, n, 1'(n % 2), 8);
+      if (n % 4 != 3) begin
+        insns[id].fault_burst = $urandom_range(6);
+        insns[id].fault_cause = insns[id].is_store ? CauseStorePageFault
+                                                   : (n % 4 == 1) ? CauseLoadAccess
+                                                                  : CauseLoadPageFault;
+      end
+      if (n % 4 >= 2 && !insns[id].is_store) begin
+        err_block[elem_addr(id, $urandom_range(insns[id].vl-1), 0)>>5] = 1'b1;
+      end
+      if (insns[id].is_store) store_order.push_back(id);
+      issue_strided(id);
+      wait_status(id);
+      if (insns[id].is_store) begin
+        if (insns[id].fault_burst >= 0
+            && (!insns[id].status.exc || int'(insns[id].status.exc_elem) != insns[id].fault_elem)) begin
+          fail($sformatf("strided store %0d fault not reported", id));
+        end
+        commit_store_now(id);
+      end else begin
+        check_load(id);
+      end
+      insns[id].used = 1'b0;
+      err_block.delete();
+    end
+    wait_idle();
+    check_written();
+  endtask
+
+  // Strided loads stream behind each other, 64 elements of 8 bytes at a
+  // 64-byte stride
+  task automatic test_strided_stream(int count, output int unsigned cycles);
+    int          ids   [$];
+    int unsigned start;
+    start = cycle;
+    fork
+      begin
+        for (int n = 0; n < count; n++) begin
+          automatic int id;
+          id                = new_insn(1'b0, 3, 8, 64'h2800_0000 + longint'(n * 4096), 1'b0, 0);
+          insns[id].vl      = 64;
+          insns[id].strided = 1'b1;
+          insns[id].stride  = 64;
+          ids.push_back(id);
+          issue_strided(id);
+          while (ids.size() > 24) @(posedge clk);
+        end
+      end
+      begin
+        for (int n = 0; n < count; n++) begin
+          while (ids.size() == 0) @(posedge clk);
+          wait_status(ids[0]);
+          check_load(ids[0]);
+          insns[ids[0]].used = 1'b0;
+          void'(ids.pop_front());
+        end
+      end
+    join
+    cycles = cycle - start;
+  endtask
+
+  // A flush in the middle of a long strided load returns its rows, and the
+  // next strided loads run normally
+  task automatic test_strided_flush();
+    int ld;
+    wdog_limit        = 16'd64;
+    latency           = 200;
+    ld                = new_insn(1'b0, 1, 8, 64'h5800_0000, 1'b0, 0);
+    insns[ld].vl      = 256;
+    insns[ld].strided = 1'b1;
+    insns[ld].stride  = 100;
+    issue_strided(ld, 90);
+    latency = 20;
+    repeat (400) @(posedge clk);
+    if (insns[ld].status_seen) fail("flushed strided load reported");
+    if (int'(lsu_rsp.rows_free) != LdRows) fail("rows of the strided load not returned");
+    insns[ld].used = 1'b0;
+    wait_idle();
+    wdog_limit = 16'd8;
+    test_strided_loads(8, 1'b1);
+  endtask
+
+  // Every byte either memory has written must match the reference
+  function automatic void check_written();
+    foreach (mem[a]) begin
+      if (mem[a] !== ref_byte(a)) begin
+        fail($sformatf("memory %0h got %02x expected %02x", a, mem[a], ref_byte(a)));
+        return;
+      end
+    end
+    foreach (ref_mem[a]) begin
+      if (mem_byte(a) !== ref_mem[a]) begin
+        fail($sformatf("memory %0h got %02x expected %02x", a, mem_byte(a), ref_mem[a]));
+        return;
+      end
+    end
+  endfunction
+
   // A flush removes an uncommitted store and an unfinished load
   task automatic test_flush();
     int st;
@@ -827,7 +1129,7 @@ module ncv_mem_tb;
     wait_status(st);
     wdog_limit = 16'd64;
     latency    = 200;
-    ld = new_insn(1'b0, 3, 8, 64'h5000_0000, 1'b0, 0);
+    ld         = new_insn(1'b0, 3, 8, 64'h5000_0000, 1'b0, 0);
     issue(ld);
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -849,7 +1151,7 @@ module ncv_mem_tb;
   // A lost B response expires and is quarantined, so memory goes idle
   task automatic test_lost_b();
     int id;
-    id = new_insn(1'b1, 3, 1, 64'h6000_0000, 1'b0, 0);
+    id           = new_insn(1'b1, 3, 1, 64'h6000_0000, 1'b0, 0);
     insns[id].vl = 8;
     store_order.push_back(id);
     issue(id);
@@ -903,10 +1205,25 @@ module ncv_mem_tb;
     test_lost_b();
     $display("RESULT lost_b errors=%0d", errors);
 
+    test_strided_loads(150, 1'b0);
+    $display("RESULT strided_loads_unmasked errors=%0d", errors);
+    test_strided_loads(150, 1'b1);
+    $display("RESULT strided_loads_masked errors=%0d", errors);
+    test_strided_stores(80, 1'b0);
+    $display("RESULT strided_stores_unmasked errors=%0d", errors);
+    test_strided_stores(80, 1'b1);
+    $display("RESULT strided_stores_masked errors=%0d", errors);
+    test_strided_faults();
+    $display("RESULT strided_faults errors=%0d", errors);
+    test_strided_flush();
+    $display("RESULT strided_flush errors=%0d", errors);
+
     latency      = 40;
     wr_ready_pct = 100;
     test_load_stream(32, 3, 8, cycles);
     $display("RESULT vle64_m8_stream beats=512 cycles=%0d errors=%0d", cycles, errors);
+    test_strided_stream(16, cycles);
+    $display("RESULT vlse64_m8_stream elements=1024 cycles=%0d errors=%0d", cycles, errors);
 
     if (ras_count[RasWrTimeout] != 1)
       fail($sformatf("%0d write time-outs logged, expected 1", ras_count[RasWrTimeout]));
