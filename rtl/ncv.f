@@ -1,5 +1,6 @@
 rtl/ncv_pkg.sv
 rtl/ncv_fpu_cvt_pkg.sv
+rtl/ncv_fpu_pkg.sv
 rtl/ncv_dispatch_pkg.sv
 rtl/ncv_ialu_pkg.sv
 rtl/ncv_issue_pkg.sv
@@ -57,31 +58,46 @@ rtl/ncv_fpu_divsqrt_prep.sv
 rtl/ncv_fpu_divsqrt_step.sv
 rtl/ncv_fpu_divsqrt_round.sv
 rtl/ncv_fpu_divsqrt.sv
+rtl/ncv_fpu_result.sv
 rtl/ncv_fpu.sv
 rtl/ncv_fifo.sv
+rtl/ncv_perm_pkg.sv
+rtl/ncv_perm_fadd.sv
+rtl/ncv_perm_fadd_beat.sv
 rtl/ncv_perm_rdstream.sv
 rtl/ncv_perm_xbar.sv
+rtl/ncv_perm_slide.sv
 rtl/ncv_perm_redalu.sv
 rtl/ncv_perm_jobs.sv
+rtl/ncv_perm_read.sv
 rtl/ncv_perm_reduce.sv
 rtl/ncv_perm_mask.sv
 rtl/ncv_perm_iota.sv
 rtl/ncv_perm_gather.sv
+rtl/ncv_perm_fred.sv
+rtl/ncv_perm_red.sv
+rtl/ncv_perm_dest.sv
+rtl/ncv_perm_instr.sv
 rtl/ncv_perm.sv
 rtl/ncv_agu_thermo.sv
 rtl/ncv_agu_ffs.sv
 rtl/ncv_agu_tlb.sv
 rtl/ncv_agu_miss.sv
+rtl/ncv_agu_mask.sv
 rtl/ncv_agu_stride.sv
+rtl/ncv_agu_index.sv
 rtl/ncv_agu.sv
 rtl/ncv_mem_rd_ids.sv
 rtl/ncv_mem_wr_ids.sv
 rtl/ncv_mem_wdog.sv
 rtl/ncv_mem_rdeng.sv
+rtl/ncv_mem_ldindex.sv
 rtl/ncv_mem_ldgather.sv
 rtl/ncv_mem_ldwb.sv
+rtl/ncv_mem_ldold.sv
 rtl/ncv_mem_readout.sv
 rtl/ncv_mem_stq.sv
+rtl/ncv_mem_wr_track.sv
 rtl/ncv_mem_wreng.sv
 rtl/ncv_mem.sv
 rtl/ncv_ras.sv

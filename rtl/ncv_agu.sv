@@ -17,7 +17,7 @@ module ncv_agu
     // Instruction from the load-store queue
     input  logic  uop_valid_i,
     output logic  uop_ready_o,
-    // The source groups are read by the indexed forms, which are not generated
+    // Of the source groups only the index group is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  ruop_t uop_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,29 +53,50 @@ module ncv_agu
   localparam int unsigned VbeatW = $clog2(MaxWinBeats);
   localparam int unsigned ByteW = 14;
   localparam int unsigned MaskWords = Vlen / LaneBits;
-  localparam int unsigned GroupBytes = MaxGroup * Vlen / 8;
-  localparam int unsigned Chunks = GroupBytes / BeatBytes;
+
+  // Segment index of a byte offset below 1024 as (offset * SegRecip) >> 16,
+  // exact for every segment size of two to eight fields
+  typedef logic [16:0] recip_t;
+
+  function automatic recip_t [7:0][3:0] seg_recip_table();
+    recip_t [7:0][3:0] table_value;
+    for (int fields = 1; fields <= 8; fields++) begin
+      for (int eew = 0; eew < 4; eew++) begin
+        table_value[fields-1][eew] = recip_t'((65536 + (fields << eew) - 1) / (fields << eew));
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_t [7:0][3:0] SegRecip = seg_recip_table();
 
   // ==========================================================================
   // Instruction intake
   // ==========================================================================
 
-  logic                  cur_valid_q;
-  uop_t                  uop;
-  logic                  accept;
-  logic                  is_store_in;
-  logic      [ByteW-1:0] start_byte;
-  logic      [ByteW-1:0] end_byte;
-  logic      [ByteW-1:0] first_pos;
-  logic      [ByteW-1:0] end_pos;
-  logic      [ByteW-6:0] first_beat_in;
-  logic      [ByteW-6:0] end_beat_in;
-  logic                  supported_in;
-  logic                  strided_in;
-  logic                  unit_in;
-  logic                  empty_in;
-  logic      [ Vlen-1:0] window_in;
-  lsu_insn_t             hdr_in;
+  logic                   cur_valid_q;
+  uop_t                   uop;
+  logic                   accept;
+  logic                   is_store_in;
+  logic      [ ByteW-1:0] start_byte;
+  logic      [ ByteW-1:0] end_byte;
+  logic      [ ByteW-1:0] first_pos;
+  logic      [ ByteW-1:0] end_pos;
+  logic      [ ByteW-6:0] first_beat_in;
+  logic      [ ByteW-6:0] end_beat_in;
+  logic                   strided_in;
+  logic                   indexed_in;
+  logic                   unit_in;
+  logic                   segment_in;
+  logic      [       3:0] fields_in;
+  seg_size_t              size_in;
+  logic                   empty_in;
+  logic      [   ByteW:0] start_low;
+  logic      [VaddrW-1:0] start_vaddr;
+  logic                   stride_small_in;
+  logic                   share_in;
+  logic      [  Vlen-1:0] window_in;
+  lsu_insn_t              hdr_in;
 
   assign uop         = uop_i.uop;
   assign uop_ready_o = !cur_valid_q;
@@ -84,16 +105,37 @@ module ncv_agu
 
   // Byte window relative to the aligned base
   always_comb begin
-    start_byte    = ByteW'(uop.vstart) << uop.vd.eew;
-    end_byte      = ByteW'(uop.vl) << uop.vd.eew;
+    segment_in    = (uop.mem.nf != '0) && (uop.mem.kind != UnitWhole);
+    fields_in     = segment_in ? 4'(uop.mem.nf) + 4'd1 : 4'd1;
+    size_in       = seg_size_t'(fields_in) << uop.vd.eew;
+    start_byte    = (ByteW'(uop.vstart) << uop.vd.eew) * ByteW'(fields_in);
+    end_byte      = (ByteW'(uop.vl) << uop.vd.eew) * ByteW'(fields_in);
     first_pos     = ByteW'(uop.scalar[4:0]) + start_byte;
     end_pos       = ByteW'(uop.scalar[4:0]) + end_byte;
     first_beat_in = first_pos[ByteW-1:5];
     end_beat_in   = end_pos[ByteW-1:5] + (ByteW - 5)'(end_pos[4:0] != '0);
-    strided_in    = (uop.mem.mop == MopStrided) && (uop.mem.nf == '0);
+    strided_in    = (uop.mem.mop == MopStrided);
+    indexed_in    = (uop.mem.mop inside {MopIdxUnord, MopIdxOrd});
     empty_in      = (end_pos <= first_pos);
-    unit_in       = (uop.mem.mop == MopUnit) && (uop.mem.kind == UnitWhole || uop.mem.nf == '0);
-    supported_in  = unit_in || strided_in;
+    unit_in       = (uop.mem.mop == MopUnit);
+  end
+
+  // The upper address bits are incremented beside the window product and
+  // picked by the carry, because a full add behind the product misses the
+  // clock from the micro-op input
+  always_comb begin
+    start_low   = (ByteW + 1)'(uop.scalar[ByteW-1:0]) + (ByteW + 1)'(start_byte);
+    start_vaddr = {uop.scalar[VaddrW-1:ByteW], start_low[ByteW-1:0]};
+    if (start_low[ByteW]) start_vaddr[VaddrW-1:ByteW] = uop.scalar[VaddrW-1:ByteW] + 1'b1;
+  end
+
+  // Strided elements share a request only when their bytes cannot overlap,
+  // or when rs2 = x0, where the V specification allows fewer accesses than
+  // active elements
+  always_comb begin
+    stride_small_in = ($signed(uop.scalar2) >= -64'sd64) && ($signed(uop.scalar2) < 64'sd64);
+    share_in = uop.mem.stride_x0 || ($signed(uop.scalar2) >= $signed(xlen_t'(size_in))) ||
+        ($signed(uop.scalar2) <= -$signed(xlen_t'(size_in)));
   end
 
   logic [Vlen-1:0] from_vstart;
@@ -137,8 +179,8 @@ module ncv_agu
     hdr_in.mask         = '1;
     hdr_in.base_offset  = uop.scalar[4:0];
     hdr_in.stride_low   = uop.scalar2[6:0];
-    hdr_in.stride_small = ($signed(uop.scalar2) >= -64'sd64) && ($signed(uop.scalar2) < 64'sd64);
-    if (supported_in && !empty_in && !strided_in) begin
+    hdr_in.stride_small = stride_small_in && share_in;
+    if (unit_in && !empty_in) begin
       hdr_in.first_beat = 6'(first_beat_in);
       hdr_in.row_count  = 7'(end_beat_in - first_beat_in);
     end
@@ -150,8 +192,12 @@ module ncv_agu
 
   lsu_insn_t              hdr_q;
   logic                   single_q;
-  logic                   unsupported_q;
+  logic                   segment_q;
+  recip_t                 recip_q;
   logic                   strided_q;
+  logic                   indexed_q;
+  logic                   ordered_q;
+  logic                   element_q;
   preg_t                  v0_preg_q;
   logic      [VaddrW-1:0] vaddr_q;
   logic      [VbeatW-1:0] vbeat_q;
@@ -192,14 +238,18 @@ module ncv_agu
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      hdr_q         <= hdr_in;
-      single_q      <= !supported_in || empty_in;
-      unsupported_q <= !supported_in;
-      strided_q     <= strided_in;
-      v0_preg_q     <= uop_i.v0_preg;
-      vaddr_q       <= (uop.scalar + VaddrW'(start_byte)) & ~VaddrW'(BeatBytes - 1);
-      vbeat_q       <= VbeatW'(first_beat_in);
-      left_q        <= hdr_in.row_count;
+      hdr_q     <= hdr_in;
+      single_q  <= empty_in;
+      segment_q <= unit_in && segment_in;
+      recip_q   <= SegRecip[uop.mem.nf][uop.vd.eew];
+      strided_q <= strided_in;
+      indexed_q <= indexed_in;
+      ordered_q <= indexed_in && (uop.mem.mop == MopIdxOrd);
+      element_q <= strided_in || indexed_in;
+      v0_preg_q <= uop_i.v0_preg;
+      vaddr_q   <= start_vaddr & ~VaddrW'(BeatBytes - 1);
+      vbeat_q   <= VbeatW'(first_beat_in);
+      left_q    <= hdr_in.row_count;
     end else if (gen_fire) begin
       // Every burst but the last ends on a 128-byte boundary
       vaddr_q <= {vaddr_q[VaddrW-1:7] + 1'b1, 7'd0};
@@ -212,119 +262,48 @@ module ncv_agu
   // Mask read and activity
   // ==========================================================================
 
-  typedef struct packed {
-    logic valid;
-    logic beat;
-  } rd_track_t;
+  logic                          mask_rd_valid;
+  logic                          index_rd_valid;
+  vrf_rd_req_t                   mask_rd_req;
+  vrf_rd_req_t                   index_rd_req;
+  logic                          mask_ready;
+  logic        [       Vlen-1:0] mask_bits;
+  logic        [  MaskWords-1:0] word_poison;
+  logic        [       Vlen-1:0] elem_live;
+  logic        [       Vlen-1:0] elem_poison;
+  logic        [MaxWinBeats-1:0] beat_live;
+  logic        [MaxWinBeats-1:0] beat_poison;
 
-  rd_track_t [VrfReadLatency-1:0] rd_pipe_q;
-  logic      [               1:0] rd_count_q;
-  logic      [               1:0] rsp_count_q;
-  logic                           mask_calc_q;
-  logic                           mask_ready_q;
-  logic      [          Vlen-1:0] mask_q;
-  logic      [     MaskWords-1:0] word_poison_q;
-  logic      [          Vlen-1:0] elem_live_q;
-  logic      [   MaxWinBeats-1:0] beat_live_q;
-  logic      [   MaxWinBeats-1:0] beat_poison_q;
-  logic                           rd_fire;
-  logic                           rsp_take;
+  ncv_agu_mask #(
+      .WinBeats(MaxWinBeats)
+  ) u_mask (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept),
+      .masked_i      (uop.masked && !empty_in),
+      .window_i      (window_in),
+      .stop_i        (flush_cur),
+      .read_i        (cur_valid_q && hdr_q.masked && !single_q),
+      .v0_preg_i     (v0_preg_q),
+      .eew_i         (hdr_q.eew),
+      .base_offset_i (hdr_q.base_offset),
+      .rd_valid_o    (mask_rd_valid),
+      .rd_req_o      (mask_rd_req),
+      .rd_gnt_i      (rd_gnt_i),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .ready_o       (mask_ready),
+      .mask_o        (mask_bits),
+      .word_poison_o (word_poison),
+      .live_o        (elem_live),
+      .poison_o      (elem_poison),
+      .beat_live_o   (beat_live),
+      .beat_poison_o (beat_poison)
+  );
 
-  assign rd_valid_o    = cur_valid_q && hdr_q.masked && !single_q && (rd_count_q != 2'd2);
-  assign rd_req_o.preg = v0_preg_q;
-  assign rd_req_o.beat = rd_count_q[0];
-  assign rd_fire       = rd_valid_o && rd_gnt_i && !flush_cur;
-  assign rsp_take      = rd_pipe_q[VrfReadLatency-1].valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pipe_q    <= '0;
-      rd_count_q   <= '0;
-      rsp_count_q  <= '0;
-      mask_calc_q  <= 1'b0;
-      mask_ready_q <= 1'b0;
-    end else begin
-      rd_pipe_q <= {
-        rd_pipe_q[VrfReadLatency-2:0], rd_track_t'{valid: rd_fire, beat: rd_req_o.beat}
-      };
-      mask_calc_q <= rsp_take && (rsp_count_q == 2'd1);
-      if (mask_calc_q) mask_ready_q <= 1'b1;
-      if (rd_fire) rd_count_q <= rd_count_q + 1'b1;
-      if (rsp_take) rsp_count_q <= rsp_count_q + 1'b1;
-      if (flush_cur) begin
-        rd_pipe_q   <= '0;
-        mask_calc_q <= 1'b0;
-      end
-      if (accept) begin
-        rd_count_q   <= '0;
-        rsp_count_q  <= '0;
-        mask_ready_q <= !uop.masked || !supported_in || empty_in;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_take) begin
-      if (rd_pipe_q[VrfReadLatency-1].beat) begin
-        mask_q[Vlen-1:BeatBits]                <= rd_rsp_i.data;
-        word_poison_q[MaskWords-1:MaskWords/2] <= rd_rsp_i.poison;
-      end else begin
-        mask_q[BeatBits-1:0]           <= rd_rsp_i.data;
-        word_poison_q[MaskWords/2-1:0] <= rd_rsp_i.poison;
-      end
-    end
-  end
-
-  // Element and byte activity. An element whose mask bit sits in a poisoned
-  // word counts as active, because it must fault rather than be skipped.
-  logic [       Vlen-1:0] elem_masked;
-  logic [       Vlen-1:0] elem_poison;
-  logic [ GroupBytes-1:0] byte_live;
-  logic [ GroupBytes-1:0] byte_poison;
-  logic [  BeatBytes-1:0] low_part;
-  logic [MaxWinBeats-1:0] beat_live_d;
-  logic [MaxWinBeats-1:0] beat_poison_d;
-
-  always_comb begin
-    for (int e = 0; e < Vlen; e++) begin
-      elem_poison[e] = elem_live_q[e] && word_poison_q[e/LaneBits];
-      elem_masked[e] = elem_live_q[e] && (mask_q[e] || word_poison_q[e/LaneBits]);
-    end
-    for (int b = 0; b < GroupBytes; b++) begin
-      byte_live[b]   = elem_masked[b>>hdr_q.eew];
-      byte_poison[b] = elem_poison[b>>hdr_q.eew];
-    end
-    for (int j = 0; j < BeatBytes; j++) begin
-      low_part[j] = (6'(j) + 6'(hdr_q.base_offset)) < 6'(BeatBytes);
-    end
-  end
-
-  // Virtual beat v holds the top of data-group chunk v-1 and the bottom of
-  // chunk v when the base is not aligned
-  always_comb begin
-    for (int v = 0; v < MaxWinBeats; v++) begin
-      beat_live_d[v]   = 1'b0;
-      beat_poison_d[v] = 1'b0;
-      if (v < Chunks) begin
-        beat_live_d[v] |= |(byte_live[BeatBytes*v+:BeatBytes] & low_part);
-        beat_poison_d[v] |= |(byte_poison[BeatBytes*v+:BeatBytes] & low_part);
-      end
-      if (v > 0) begin
-        beat_live_d[v] |= |(byte_live[BeatBytes*(v-1)+:BeatBytes] & ~low_part);
-        beat_poison_d[v] |= |(byte_poison[BeatBytes*(v-1)+:BeatBytes] & ~low_part);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      elem_live_q <= window_in;
-    end else if (mask_calc_q) begin
-      elem_live_q   <= elem_masked;
-      beat_live_q   <= beat_live_d;
-      beat_poison_q <= beat_poison_d;
-    end
-  end
+  // The two mask beats go first, then the index beats
+  assign rd_valid_o = mask_rd_valid || index_rd_valid;
+  assign rd_req_o   = mask_rd_valid ? mask_rd_req : index_rd_req;
 
   // ==========================================================================
   // Burst generation
@@ -339,9 +318,28 @@ module ncv_agu
   logic                         stride_poison;
   elem_idx_t                    stride_low_elem;
   elem_idx_t                    stride_first;
-  logic                         stride_upper;
+  logic        [           1:0] stride_piece;
   logic                         stride_final;
+  logic                         index_valid;
+  logic                         index_take;
+  logic        [    VaddrW-1:0] index_vaddr;
+  logic                         index_live;
+  logic                         index_poison;
+  elem_idx_t                    index_elem;
+  logic        [           1:0] index_piece;
+  logic                         index_shared;
+  logic                         index_final;
+  logic                         walk_valid;
+  logic        [    VaddrW-1:0] walk_vaddr;
+  logic                         walk_live;
+  logic                         walk_poison;
+  elem_idx_t                    walk_low;
+  elem_idx_t                    walk_first;
+  logic        [           1:0] walk_piece;
+  logic                         walk_final;
+  logic                         shared;
   logic        [BurstBeats-1:0] span;
+  logic                         fault_any;
   logic        [BurstBeats-1:0] span_live;
   logic        [BurstBeats-1:0] span_poison;
   logic                         burst_live;
@@ -349,24 +347,113 @@ module ncv_agu
   logic signed [RegOffsetW-1:0] reg_offset;
   logic        [         VlW:0] first_elem;
   logic        [      Vlen-1:0] from_first;
+  logic        [    VbeatW-1:0] next_vbeat;
+  logic        [           2:0] next_beats;
+  logic        [           9:0] next_low_byte;
+  logic        [           9:0] seg_high_byte;
+  logic        [         VlW:0] next_seg_first;
+  logic        [         VlW:0] seg_after_calc;
+  logic                         range_valid_q;
+  logic        [         VlW:0] seg_first_q;
+  logic        [         VlW:0] seg_after_q;
+  logic        [      Vlen-1:0] from_after;
+  logic        [      Vlen-1:0] seg_range;
   logic                         elem_found;
   elem_idx_t                    elem_low;
 
-  assign room = 3'(BurstBeats) - 3'(vaddr_q[6:5]);
-  assign burst_beats = strided_q ? 3'd1 : (7'(room) < left_q) ? room : left_q[2:0];
-  assign final_burst = single_q || (strided_q ? stride_final : (left_q == 7'(burst_beats)));
-  assign span = BurstBeats'((1 << burst_beats) - 1);
-  assign span_live = BurstBeats'(beat_live_q >> vbeat_q) & span;
-  assign span_poison = BurstBeats'(beat_poison_q >> vbeat_q) & span;
-  assign burst_live = strided_q ? stride_live : !hdr_q.masked || (|span_live);
-  assign burst_poison = hdr_q.masked && (strided_q ? stride_poison : |span_poison);
+  // Strided and indexed walks
+  assign walk_valid = indexed_q ? index_valid : stride_valid;
+  assign walk_vaddr = indexed_q ? index_vaddr : stride_vaddr;
+  assign walk_live = indexed_q ? index_live : stride_live;
+  assign walk_poison = indexed_q ? index_poison : hdr_q.masked && stride_poison;
+  assign walk_low = indexed_q ? index_elem : stride_low_elem;
+  assign walk_first = indexed_q ? index_elem : stride_first;
+  assign walk_piece = indexed_q ? index_piece : stride_piece;
+  assign walk_final = indexed_q ? index_final : stride_final;
+  // Only gathers share reads. A scatter piece keeps its own address.
+  assign shared = indexed_q && index_shared && !hdr_q.is_store;
 
-  // Strided requests carry their first element piece instead of an offset
-  assign reg_offset = strided_q ? '0 : RegOffsetW'({vbeat_q, 5'd0}) - RegOffsetW'(hdr_q.base_offset);
-  assign gen_vaddr = strided_q ? stride_vaddr : vaddr_q;
+  assign room = 3'(BurstBeats) - 3'(vaddr_q[6:5]);
+  assign burst_beats = element_q ? 3'd1 : (7'(room) < left_q) ? room : left_q[2:0];
+  assign final_burst = single_q || (element_q ? walk_final : (left_q == 7'(burst_beats)));
+  assign span = BurstBeats'((1 << burst_beats) - 1);
+  assign span_live = BurstBeats'(beat_live >> vbeat_q) & span;
+  assign span_poison = BurstBeats'(beat_poison >> vbeat_q) & span;
+  // Unit-stride segments find their active segments by range, because a
+  // byte's segment needs a division by the segment size. Every burst of an
+  // unmasked access holds an element of the window.
+  always_comb begin
+    burst_live   = !hdr_q.masked || (|span_live);
+    burst_poison = hdr_q.masked && (|span_poison);
+    if (element_q) begin
+      burst_live   = walk_live;
+      burst_poison = walk_poison;
+    end else if (segment_q && hdr_q.masked) begin
+      burst_live   = |(elem_live & seg_range);
+      burst_poison = |(elem_poison & seg_range);
+    end
+  end
+
+  // Strided and indexed requests carry their element piece instead of an
+  // offset
+  assign reg_offset = element_q ? '0 : RegOffsetW'({vbeat_q, 5'd0}) - RegOffsetW'(hdr_q.base_offset);
+  assign gen_vaddr = element_q ? walk_vaddr : vaddr_q;
+
+  // Segment range of a burst, one cycle ahead
+  //
+  // The reciprocal products for a burst are taken in the cycle before it is
+  // generated, because a product in the generation cycle ahead of the
+  // thermometers and the 512-bit reduction misses the clock. A burst spans
+  // segments seg_first_q up to seg_after_q. The first burst starts from
+  // segment 0, which is exact because every segment below vstart is
+  // inactive. Its upper end is taken in the cycle after intake, which the
+  // mask read of a masked access covers, and an unmasked access does not
+  // use it.
+  assign next_vbeat = vbeat_q + VbeatW'(burst_beats);
+  assign next_beats = (left_q - 7'(burst_beats) < 7'(BurstBeats)) ? 3'(left_q - 7'(burst_beats))
+                                                                  : 3'(BurstBeats);
+  assign next_low_byte = 10'({next_vbeat, 5'd0} - (VbeatW + 5)'(hdr_q.base_offset));
+  assign seg_high_byte = range_valid_q ? next_low_byte + 10'({next_beats, 5'd0}) - 10'd1
+                                       : next_low_byte - 10'd1;
+  assign next_seg_first = (VlW + 1)'((27'(next_low_byte) * 27'(recip_q)) >> 16);
+  assign seg_after_calc = (VlW + 1)'((27'(seg_high_byte) * 27'(recip_q)) >> 16) + (VlW + 1)'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_valid_q <= 1'b0;
+    end else if (accept) begin
+      range_valid_q <= 1'b0;
+    end else if (cur_valid_q && !gen_fire) begin
+      range_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      seg_first_q <= '0;
+    end else if (gen_fire) begin
+      seg_first_q <= next_seg_first;
+    end
+    if (gen_fire || !range_valid_q) begin
+      seg_after_q <= seg_after_calc;
+    end
+  end
 
   // Lowest active element at or above the burst's first byte
-  assign first_elem = (reg_offset < 0) ? '0 : (VlW + 1)'(reg_offset >>> hdr_q.eew);
+  always_comb begin
+    first_elem = (reg_offset < 0) ? '0 : (VlW + 1)'(reg_offset >>> hdr_q.eew);
+    if (segment_q) first_elem = seg_first_q;
+  end
+
+  ncv_agu_thermo #(
+      .Width (Vlen),
+      .ValueW(VlW + 1)
+  ) u_from_after (
+      .value_i(seg_after_q),
+      .ge_o   (from_after)
+  );
+
+  assign seg_range = from_first & ~from_after;
 
   ncv_agu_thermo #(
       .Width (Vlen),
@@ -379,7 +466,7 @@ module ncv_agu
   ncv_agu_ffs #(
       .Width(Vlen)
   ) u_ffs (
-      .value_i(elem_live_q & from_first),
+      .value_i(elem_live & from_first),
       .found_o(elem_found),
       .index_o(elem_low)
   );
@@ -397,9 +484,10 @@ module ncv_agu
       .stride_i    (uop.scalar2),
       .vstart_i    (uop.vstart),
       .vl_i        (uop.vl),
-      .eew_i       (uop.vd.eew),
-      .mask_ready_i(mask_ready_q),
-      .live_i      (elem_live_q),
+      .size_i      (size_in),
+      .share_i     (share_in),
+      .mask_ready_i(mask_ready),
+      .live_i      (elem_live),
       .poison_i    (elem_poison),
       .req_valid_o (stride_valid),
       .req_take_i  (stride_take),
@@ -408,11 +496,49 @@ module ncv_agu
       .req_poison_o(stride_poison),
       .req_low_o   (stride_low_elem),
       .req_first_o (stride_first),
-      .req_upper_o (stride_upper),
+      .req_piece_o (stride_piece),
       .req_final_o (stride_final)
   );
 
   assign stride_take = gen_fire && strided_q && !single_q;
+
+  // --------------------------------------------------------------------------
+  // Indexed walk
+  // --------------------------------------------------------------------------
+
+  ncv_agu_index u_index (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept && indexed_in && !empty_in && !flush_hits(flush_i, uop_i.rob_id)),
+      .stop_i        (flush_cur),
+      .finish_i      (fault_any),
+      .base_i        (uop.scalar),
+      .vstart_i      (uop.vstart),
+      .vl_i          (uop.vl),
+      .size_i        (size_in),
+      .index_eew_i   (uop.vs2.eew),
+      .index_preg_i  (uop_i.vs2_preg),
+      .rd_enable_i   (!mask_rd_valid),
+      .rd_valid_o    (index_rd_valid),
+      .rd_req_o      (index_rd_req),
+      .rd_gnt_i      (rd_gnt_i),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .mask_ready_i  (mask_ready),
+      .live_i        (elem_live),
+      .poison_i      (hdr_q.masked ? elem_poison : '0),
+      .req_valid_o   (index_valid),
+      .req_take_i    (index_take),
+      .req_vaddr_o   (index_vaddr),
+      .req_live_o    (index_live),
+      .req_poison_o  (index_poison),
+      .req_elem_o    (index_elem),
+      .req_piece_o   (index_piece),
+      .req_shared_o  (index_shared),
+      .req_final_o   (index_final)
+  );
+
+  assign index_take = gen_fire && indexed_q && !single_q;
 
   // --------------------------------------------------------------------------
   // Translation
@@ -463,7 +589,7 @@ module ncv_agu
       .rst_ni         (rst_ni),
       .park_valid_i   (park),
       .park_req_i     (gen_req),
-      .park_vaddr_i   (gen_vaddr),
+      .park_vaddr_i   ({gen_vaddr[VaddrW-1:5], 5'd0}),
       .free_o         (miss_free),
       .live_o         (miss_live),
       .fault_o        (miss_fault),
@@ -491,32 +617,38 @@ module ncv_agu
 
   // After a fault the remaining bursts still take their load rows to match
   // the header's row count, but only the final one is sent, as a skip
-  // carrying last.
-  logic fault_any;
-  logic drop_only;
-  logic no_xlate;
-  logic to_out;
-  logic need_quiet;
-  logic rows_ok;
-  logic out_free;
-  logic out_ok;
-  logic dest_ok;
-  logic gen_try;
-  logic hdr_ok;
+  // carrying last. Indexed pieces take a row only for a read of their own,
+  // and an indexed walk ends with the first piece after a fault.
+  logic              takes_row;
+  logic [LdRowW-1:0] shared_row_q;
+  logic              drop_only;
+  logic              no_xlate;
+  logic              to_out;
+  logic              need_quiet;
+  logic              rows_ok;
+  logic              out_free;
+  logic              out_ok;
+  logic              dest_ok;
+  logic              gen_try;
+  logic              hdr_ok;
 
   assign fault_any = fault_q || miss_fault;
   assign drop_only = !single_q && fault_any && !final_burst;
   assign poison_kind = !single_q && !fault_any && burst_live && burst_poison;
-  assign no_xlate = single_q || fault_any || !burst_live || burst_poison;
+  assign no_xlate = single_q || fault_any || !burst_live || burst_poison || shared;
   assign to_out = !drop_only && (no_xlate || tlb_hit);
-  assign need_quiet = final_burst || poison_kind;
-  assign rows_ok = hdr_q.is_store || single_q || (lsu_rsp_i.rows_free >= 7'(burst_beats));
+  // An ordered piece waits until no lower piece is parked
+  assign need_quiet = final_burst || poison_kind || ordered_q;
+  assign takes_row = !indexed_q || (!fault_any && burst_live && !shared);
+  assign rows_ok = hdr_q.is_store || single_q || !takes_row
+                   || (lsu_rsp_i.rows_free >= 7'(burst_beats));
   assign out_ok = out_free && !miss_out_valid;
   assign dest_ok = drop_only || (to_out ? out_ok : miss_free);
 
   // A strided request is generated once the walk has closed it
-  assign gen_try = cur_valid_q && !gen_done_q && mask_ready_q && hdr_ok && !flush_cur
-                   && (!strided_q || single_q || stride_valid);
+  assign gen_try = cur_valid_q && !gen_done_q && mask_ready && hdr_ok && !flush_cur
+                   && (!element_q || single_q || walk_valid)
+                   && (!segment_q || !hdr_q.masked || range_valid_q);
 
   // The first burst and every burst behind a full output register follow
   // the channel ready of the same cycle, and so does the row allocation.
@@ -528,34 +660,44 @@ module ncv_agu
     gen_req            = '0;
     gen_req.rob_id     = hdr_q.rob_id;
     gen_req.is_store   = hdr_q.is_store;
-    gen_req.paddr      = {tlb_ppn, gen_vaddr[PageOffsetW-1:0]};
+    gen_req.paddr      = {tlb_ppn, gen_vaddr[PageOffsetW-1:5], 5'd0};
     gen_req.beats_m1   = 2'(burst_beats - 3'd1);
     gen_req.reg_offset = reg_offset;
-    gen_req.row        = hdr_q.is_store ? '0 : lsu_rsp_i.row_tail;
-    gen_req.fault_elem = strided_q ? stride_low_elem : elem_low;
+    gen_req.row        = hdr_q.is_store ? '0 : (shared ? shared_row_q : lsu_rsp_i.row_tail);
+    gen_req.fault_elem = element_q ? walk_low : elem_low;
     gen_req.last       = final_burst;
-    gen_req.elem_first = strided_q ? stride_first : '0;
-    gen_req.upper      = strided_q && stride_upper;
+    gen_req.elem_first = element_q ? walk_first : '0;
+    gen_req.upper      = element_q && (walk_piece != '0);
+    gen_req.piece      = element_q ? walk_piece : '0;
+    gen_req.offset     = indexed_q ? gen_vaddr[4:0] : '0;
+    gen_req.shared     = shared;
     if (single_q) begin
       gen_req.paddr      = '0;
       gen_req.beats_m1   = '0;
       gen_req.reg_offset = '0;
-      gen_req.fault      = unsupported_q;
-      gen_req.cause      = unsupported_q ? CauseIllegalInsn : CauseNone;
       gen_req.fault_elem = hdr_q.vstart;
-      gen_req.skip       = !unsupported_q;
+      gen_req.skip       = 1'b1;
     end else if (fault_any || !burst_live) begin
-      gen_req.paddr = '0;
-      gen_req.skip  = 1'b1;
+      gen_req.paddr  = '0;
+      gen_req.skip   = 1'b1;
+      gen_req.shared = 1'b0;
     end else if (burst_poison) begin
       gen_req.paddr = '0;
       gen_req.fault = 1'b1;
       gen_req.cause = CauseHwError;
+    end else if (shared) begin
+      gen_req.paddr = '0;
     end
   end
 
-  assign row_alloc_valid_o = gen_fire && !hdr_q.is_store && !single_q;
+  assign row_alloc_valid_o = gen_fire && !hdr_q.is_store && !single_q && takes_row;
   assign row_alloc_count_o = burst_beats;
+
+  always_ff @(posedge clk_i) begin
+    if (row_alloc_valid_o) begin
+      shared_row_q <= lsu_rsp_i.row_tail;
+    end
+  end
 
   // ==========================================================================
   // Channel
@@ -573,8 +715,12 @@ module ncv_agu
   // first burst is generated in the cycle it goes out and is sent in the
   // next. Holding it in the output register would add a cycle before the
   // first AR.
+  //
+  // A transfer stays valid in the cycle of a flush that hits it, and the
+  // memory engines take and drop it then. Lowering valid in that cycle
+  // would withdraw a transfer under a stalled ready.
   assign out_flushed = out_valid_q && flush_hits(flush_i, out_q.rob_id);
-  assign hdr_show    = cur_valid_q && !hdr_sent_q && mask_ready_q && !out_valid_q;
+  assign hdr_show    = cur_valid_q && !hdr_sent_q && mask_ready && !out_valid_q;
   assign hdr_fire    = hdr_show && !flush_cur && lsu_req_ready_i;
   assign hdr_ok      = hdr_sent_q || hdr_fire;
   assign out_free    = !out_valid_q || lsu_req_ready_i || out_flushed;
@@ -588,11 +734,11 @@ module ncv_agu
   always_comb begin
     hdr             = hdr_q;
     hdr.first_row   = hdr_q.is_store ? '0 : lsu_rsp_i.row_tail;
-    hdr.mask        = (hdr_q.masked && !single_q) ? mask_q : '1;
-    hdr.mask_poison = hdr_q.masked && !single_q && (|word_poison_q);
+    hdr.mask        = (hdr_q.masked && !single_q) ? mask_bits : '1;
+    hdr.mask_poison = hdr_q.masked && !single_q && (|word_poison);
   end
 
-  assign lsu_req_valid_o = (out_valid_q && !out_flushed) || (hdr_show && !flush_cur);
+  assign lsu_req_valid_o = out_valid_q || hdr_show;
 
   always_comb begin
     lsu_req_o         = '0;
@@ -633,6 +779,11 @@ module ncv_agu
 
   logic    chan_open_q;
   rob_id_t chan_rob_q;
+  rob_id_t chan_xfer_rob;
+  logic    chan_flushed;
+
+  assign chan_xfer_rob = lsu_req_o.is_insn ? lsu_req_o.insn.rob_id : lsu_req_o.req.rob_id;
+  assign chan_flushed  = flush_hits(flush_i, chan_xfer_rob);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -640,7 +791,7 @@ module ncv_agu
       chan_rob_q  <= '0;
     end else begin
       if (chan_open_q && flush_hits(flush_i, chan_rob_q)) chan_open_q <= 1'b0;
-      if (lsu_req_valid_o && lsu_req_ready_i) begin
+      if (lsu_req_valid_o && lsu_req_ready_i && !chan_flushed) begin
         if (lsu_req_o.is_insn) begin
           chan_open_q <= 1'b1;
           chan_rob_q  <= lsu_req_o.insn.rob_id;
@@ -655,17 +806,21 @@ module ncv_agu
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> uop.fu inside {FuLoad, FuStore});
 
-  // Only the half named by is_insn is defined
+  // Only the half named by is_insn is defined. The transfer may change only
+  // in the cycle after a flush.
   lsu_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_req_valid_o && !lsu_req_ready_i |=> flush_i.valid
-      || (lsu_req_valid_o && $stable(
+    lsu_req_valid_o && !lsu_req_ready_i && !flush_i.valid |=> lsu_req_valid_o && $stable(
       lsu_req_o.is_insn
   ) && (lsu_req_o.is_insn ? $stable(
       lsu_req_o.insn
   ) : $stable(
       lsu_req_o.req
-  ))));
+  )));
+
+  flushed_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_req_valid_o && chan_flushed |-> lsu_req_ready_i);
 
   header_between_insns_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -692,13 +847,30 @@ module ncv_agu
 
   live_burst_has_element_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gen_fire && !single_q && !strided_q && !fault_any && burst_live |-> elem_found);
-
-  mask_response_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_take |-> rd_rsp_valid_i);
+    gen_fire && !single_q && !element_q && !fault_any && burst_live |-> elem_found);
 
   single_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(miss_take && gen_fire && to_out));
+
+  // Segment range registers against the products of the generation cycle
+  logic [  9:0] check_low_byte;
+  logic [  9:0] check_high_byte;
+  logic [VlW:0] check_first;
+  logic [VlW:0] check_after;
+
+  assign check_low_byte  = (reg_offset < 0) ? '0 : 10'(reg_offset);
+  assign check_high_byte = 10'(reg_offset + RegOffsetW'({burst_beats, 5'd0}) - RegOffsetW'(1));
+  assign check_first     = (VlW + 1)'((27'(check_low_byte) * 27'(recip_q)) >> 16);
+  assign check_after     = (VlW + 1)'((27'(check_high_byte) * 27'(recip_q)) >> 16) + (VlW + 1)'(1);
+
+  segment_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gen_fire && segment_q && !single_q |-> (seg_first_q == check_first)
+                                           || (seg_first_q == '0 && check_first <= (VlW + 1)'(hdr_q.vstart)));
+
+  segment_after_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gen_fire && segment_q && hdr_q.masked && !single_q |-> seg_after_q == check_after);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

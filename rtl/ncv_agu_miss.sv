@@ -194,12 +194,12 @@ module ncv_agu_miss
   logic [Slots-1:0] eligible;
   logic [SlotW-1:0] out_slot;
 
-  // Strided requests all carry a zero offset and are ordered by their
-  // first element piece instead
+  // Strided and indexed requests all carry a zero offset and are ordered
+  // by their first element piece instead
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic lower(lsu_req_t a, lsu_req_t b);
     return (a.reg_offset < b.reg_offset)
-        || (a.reg_offset == b.reg_offset && {a.elem_first, a.upper} < {b.elem_first, b.upper});
+        || (a.reg_offset == b.reg_offset && {a.elem_first, a.piece} < {b.elem_first, b.piece});
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

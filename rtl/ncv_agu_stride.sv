@@ -5,6 +5,7 @@
 
 module ncv_agu_stride
   import ncv_pkg::*;
+  import ncv_lsu_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -16,7 +17,8 @@ module ncv_agu_stride
     input xlen_t     stride_i,
     input elem_idx_t vstart_i,
     input vl_t       vl_i,
-    input eew_e      eew_i,
+    input seg_size_t size_i,
+    input logic      share_i,
 
     // Element activity, valid from mask_ready_i on
     input logic            mask_ready_i,
@@ -31,7 +33,7 @@ module ncv_agu_stride
     output logic                   req_poison_o,
     output elem_idx_t              req_low_o,
     output elem_idx_t              req_first_o,
-    output logic                   req_upper_o,
+    output logic      [       1:0] req_piece_o,
     output logic                   req_final_o
 );
 
@@ -41,15 +43,18 @@ module ncv_agu_stride
   // Element walk
   // ==========================================================================
 
-  // The walk visits one element piece per cycle: an element that runs into
-  // the next 32-byte block is visited twice, lower piece first.
+  // The walk visits one element piece per cycle: an element (or segment)
+  // that runs into later 32-byte blocks is visited once per block.
   logic                   running_q;
+  logic                   resume_q;
+  xlen_t                  skipped_q;
   vl_t                    elem_q;
   logic      [VaddrW-1:0] addr_q;
-  logic                   upper_q;
+  logic      [       1:0] piece_q;
   xlen_t                  stride_q;
   vl_t                    vl_q;
-  eew_e                   eew_q;
+  seg_size_t              size_q;
+  logic                   share_q;
   logic      [BlockW-1:0] piece_block;
   logic                   split;
   logic                   walk_end;
@@ -59,51 +64,63 @@ module ncv_agu_stride
   logic                   acc_valid_q;
   logic      [BlockW-1:0] acc_block_q;
   elem_idx_t              acc_first_q;
-  logic                   acc_upper_q;
+  logic      [       1:0] acc_piece_q;
   logic                   acc_live_q;
   logic                   acc_poison_q;
   elem_idx_t              acc_low_q;
 
   logic                   merge;
+  logic                   walk_go;
   logic                   advance;
 
-  assign piece_block  = addr_q[VaddrW-1:5] + BlockW'(upper_q);
-  assign split        = !upper_q && ((6'(addr_q[4:0]) + (6'd1 << eew_q)) > 6'd32);
+  assign piece_block  = addr_q[VaddrW-1:5] + BlockW'(piece_q);
+  assign split        = piece_pieces(addr_q[4:0], size_q) > piece_q + 2'd1;
   assign walk_end     = elem_q >= vl_q;
   assign piece_live   = live_i[elem_q[ElemW-1:0]];
   assign piece_poison = poison_i[elem_q[ElemW-1:0]];
 
-  assign merge        = !acc_valid_q || piece_block == acc_block_q;
+  // Pieces in one block share a request only when share_i was set. Merged
+  // elements with overlapping bytes would reach memory as one access.
+  assign merge        = !acc_valid_q || (share_q && piece_block == acc_block_q);
+  assign walk_go      = running_q && !resume_q && mask_ready_i;
   assign req_valid_o  = running_q && mask_ready_i && acc_valid_q && (walk_end || !merge);
-  assign advance      = running_q && mask_ready_i && !walk_end && (merge || req_take_i);
+  assign advance      = walk_go && !walk_end && (merge || req_take_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
+      resume_q  <= 1'b0;
     end else if (start_i) begin
       running_q <= 1'b1;
-    end else if (stop_i || (req_take_i && walk_end)) begin
-      running_q <= 1'b0;
+      resume_q  <= (vstart_i != '0);
+    end else begin
+      if (stop_i || (req_take_i && walk_end)) running_q <= 1'b0;
+      resume_q <= 1'b0;
     end
   end
 
-  // The first element address takes a 9 by 64 bit product in the start
-  // cycle, which keeps a resumed access from walking the skipped elements
+  // A resumed access starts at base + stride * vstart, which keeps it from
+  // walking the skipped elements. The 9 by 64 bit product is registered in
+  // the start cycle and added in the next, which the walk waits for.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      elem_q   <= vl_t'(vstart_i);
-      addr_q   <= base_i + stride_i * xlen_t'(vstart_i);
-      upper_q  <= 1'b0;
-      stride_q <= stride_i;
-      vl_q     <= vl_i;
-      eew_q    <= eew_i;
+      elem_q    <= vl_t'(vstart_i);
+      addr_q    <= base_i;
+      skipped_q <= stride_i * xlen_t'(vstart_i);
+      piece_q   <= '0;
+      stride_q  <= stride_i;
+      vl_q      <= vl_i;
+      size_q    <= size_i;
+      share_q   <= share_i;
+    end else if (resume_q) begin
+      addr_q <= addr_q + skipped_q;
     end else if (advance) begin
       if (split) begin
-        upper_q <= 1'b1;
+        piece_q <= piece_q + 2'd1;
       end else begin
         elem_q  <= elem_q + vl_t'(1);
         addr_q  <= addr_q + stride_q;
-        upper_q <= 1'b0;
+        piece_q <= '0;
       end
     end
   end
@@ -134,7 +151,7 @@ module ncv_agu_stride
     end else if (advance) begin
       acc_block_q  <= piece_block;
       acc_first_q  <= elem_q[ElemW-1:0];
-      acc_upper_q  <= upper_q;
+      acc_piece_q  <= piece_q;
       acc_live_q   <= piece_live;
       acc_poison_q <= piece_poison;
       acc_low_q    <= elem_q[ElemW-1:0];
@@ -146,7 +163,7 @@ module ncv_agu_stride
   assign req_poison_o = acc_poison_q;
   assign req_low_o    = acc_low_q;
   assign req_first_o  = acc_first_q;
-  assign req_upper_o  = acc_upper_q;
+  assign req_piece_o  = acc_piece_q;
   assign req_final_o  = walk_end;
 
   // ==========================================================================

@@ -360,7 +360,7 @@ module ncv_dispatch_decode
         endcase
       end
 
-      MopStrided: ;
+      MopStrided: memop.mem.stride_x0 = (vs2_field == '0);
 
       // Data at SEW, index EEW from the width field
       default: begin

@@ -270,15 +270,17 @@ module ncv_dispatch_legal
                                               PermMvSX, PermFmvFS, PermFmvSF, PermRedsum,
                                               PermRedand, PermRedor, PermRedxor, PermRedminu,
                                               PermRedmin, PermRedmaxu, PermRedmax, PermWredsumu,
-                                              PermWredsum, PermMand, PermMnand, PermMandn,
+                                              PermWredsum, PermFredusum, PermFredosum,
+                                              PermFredmin, PermFredmax, PermFwredusum,
+                                              PermFwredosum, PermMand, PermMnand, PermMandn,
                                               PermMxor, PermMor, PermMnor, PermMorn, PermMxnor,
                                               PermCpop, PermFirst, PermMsbf, PermMsif, PermMsof,
                                               PermIota, PermId};
       end
       FuLoad, FuStore: begin
-        built = (info_i.mem.mop == MopUnit)
-                && ((info_i.mem.kind == UnitWhole)
-                    || ((info_i.mem.nf == '0) && (info_i.mem.kind != UnitFaultFirst)));
+        built = ((info_i.mem.mop == MopUnit)
+                 && ((info_i.mem.kind == UnitWhole) || (info_i.mem.nf == '0)))
+                || ((info_i.mem.mop == MopStrided) && (info_i.mem.nf == '0));
       end
       default: built = 1'b1;
     endcase

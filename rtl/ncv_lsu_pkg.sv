@@ -13,14 +13,29 @@ package ncv_lsu_pkg;
   localparam int unsigned RegOffsetW = 12;
   // verilog_format: on
 
+  // Bytes of one element, or of one segment of a segment access (1 to 64)
+  typedef logic [6:0] seg_size_t;
+
+  // 32-byte blocks that a run of size bytes at block offset offset touches
+  function automatic logic [1:0] piece_pieces(logic [4:0] offset, seg_size_t size);
+    return 2'((7'(offset) + size - 7'd1) >> 5) + 2'd1;
+  endfunction
+
   // Sent once per memory instruction, before its first request. base_offset
   // is the virtual base address modulo 32. Load rows hold the beats from
   // beat first_beat of the aligned virtual window on, so data-group byte b
   // lies in row first_row + ((b + base_offset) >> 5) - first_beat when that
   // relative row is below row_count. mask is v0 for masked forms and all
-  // ones otherwise. Strided forms leave first_beat and row_count at zero and
-  // send the low stride bits, with stride_small set when the stride lies in
-  // [-64, 63] and stride_low then holds it exactly.
+  // ones otherwise. Strided and indexed forms leave first_beat and row_count
+  // at zero. Strided forms send the low stride bits, with stride_small set
+  // when the stride lies in [-64, 63], so that stride_low holds it exactly,
+  // and consecutive elements may share a request. It is clear for a stride
+  // whose elements overlap (smaller in magnitude than the element or
+  // segment) unless rs2 is x0, so every such element gets its own request.
+  // A segment access (nf above zero, not whole-register) moves segments of
+  // nf + 1 fields of EEW bytes, and its element index counts segments. For a
+  // unit-stride segment access the data group is the byte run in memory
+  // order, segment after segment.
   typedef struct packed {
     rob_id_t              rob_id;
     logic                 is_store;
@@ -52,10 +67,26 @@ package ncv_lsu_pkg;
   // first beat (negative when the base is not aligned). A request with
   // fault set sends nothing to AXI, and its fault_elem is the lowest active
   // element it covers. skip marks a burst without an active element.
-  // A strided request is one beat at a block-aligned paddr, with a zero
-  // reg_offset. It holds the
-  // element pieces from elem_first on that fall in its block, starting with
-  // the upper piece of elem_first when upper is set.
+  //
+  // Strided and indexed requests are one beat at a block-aligned paddr with
+  // a zero reg_offset. They name an element piece, the part of an element
+  // (or segment) inside one 32-byte block: piece counts the blocks from the
+  // element's first, and upper is set for every piece but the first. A
+  // strided request holds the pieces from piece piece of elem_first on that
+  // fall in its block.
+  //
+  // An indexed request is one piece, and offset gives its first byte in the
+  // block (zero past the first piece). Pieces come in element order, except
+  // that a piece parked on a TLB miss of an unordered access may come after
+  // higher ones. A gather piece with skip, fault and shared clear reads its
+  // block into a row of its own, taken when it was generated. A piece that
+  // faults keeps such a row unfilled. A gather piece with shared set sends
+  // no read and takes no row, because its block is the one read for row,
+  // which a lower piece of the same access took. Ordered forms send every
+  // piece only after all lower ones.
+  //
+  // A transfer stays valid and unchanged until it is taken. In a cycle
+  // where a flush hits its instruction the memory engines take and drop it.
   typedef struct packed {
     rob_id_t                      rob_id;
     logic                         is_store;
@@ -70,6 +101,9 @@ package ncv_lsu_pkg;
     logic                         last;
     elem_idx_t                    elem_first;
     logic                         upper;
+    logic [4:0]                   offset;
+    logic                         shared;
+    logic [1:0]                   piece;
   } lsu_req_t;
 
   // Transfer on the address unit to memory engine channel

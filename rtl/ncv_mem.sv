@@ -92,12 +92,13 @@ module ncv_mem
   logic    st_req_ready;
   logic    ar_req_ready;
   logic    load_hold;
+  logic    gather_hold;
 
   // Transfers of flushed instructions are taken and dropped
   assign xfer_rob = lsu_req_i.is_insn ? lsu_req_i.insn.rob_id : lsu_req_i.req.rob_id;
   assign xfer_drop = flush_hits(flush_i, xfer_rob);
   assign ld_req = lsu_req_valid_i && !lsu_req_i.is_insn && !lsu_req_i.req.is_store && !xfer_drop;
-  assign ld_req_ar = !lsu_req_i.req.skip && !lsu_req_i.req.fault;
+  assign ld_req_ar = !lsu_req_i.req.skip && !lsu_req_i.req.fault && !lsu_req_i.req.shared;
 
   assign ld_hdr_valid = lsu_req_valid_i && lsu_req_i.is_insn && !lsu_req_i.insn.is_store && !xfer_drop;
   assign st_hdr_valid = lsu_req_valid_i && lsu_req_i.is_insn && lsu_req_i.insn.is_store && !xfer_drop;
@@ -111,7 +112,7 @@ module ncv_mem
     end else if (lsu_req_i.req.is_store) begin
       lsu_req_ready_o = st_req_ready;
     end else begin
-      lsu_req_ready_o = !ld_req_ar || (ar_req_ready && !load_hold);
+      lsu_req_ready_o = !gather_hold && (!ld_req_ar || (ar_req_ready && !load_hold));
     end
   end
 
@@ -139,7 +140,7 @@ module ncv_mem
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .axi_rst_ni   (axi_rst_ni),
-      .req_valid_i  (ld_req && ld_req_ar && !load_hold),
+      .req_valid_i  (ld_req && ld_req_ar && !load_hold && !gather_hold),
       .req_ready_o  (ar_req_ready),
       .req_i        (lsu_req_i.req),
       .alloc_valid_i(row_alloc_valid_i),
@@ -177,6 +178,7 @@ module ncv_mem
       .hdr_i         (lsu_req_i.insn),
       .req_valid_i   (ld_req_take),
       .req_i         (lsu_req_i.req),
+      .req_hold_o    (gather_hold),
       .alloc_valid_i (row_alloc_valid_i),
       .alloc_count_i (row_alloc_count_i),
       .lsu_rsp_o     (lsu_rsp_o),
@@ -208,7 +210,7 @@ module ncv_mem
   logic                                              job_ready;
   st_job_t                                           job;
   st_info_t [              StSlots-1:0]              st_info;
-  logic     [              StSlots-1:0][   Vlen-1:0] st_mask;
+  logic     [            MaskSlots-1:0][   Vlen-1:0] st_mask;
   vl_t      [              StSlots-1:0]              st_lim;
   logic     [              StSlots-1:0][StBeatW-1:0] st_data_base;
   logic     [              StSlots-1:0]              w_busy;
@@ -349,9 +351,14 @@ module ncv_mem
       lsu_req_valid_i && !lsu_req_ready_o && !flush_i.valid |=> lsu_req_valid_i)
   else $error("address unit withdrew a transfer");
 
+  // The store-data sequencer withdraws a stalled beat when a flush hits its
+  // store in the next cycle
   a_store_beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_beat_valid_i && !store_beat_ready_o && !flush_i.valid |=> store_beat_valid_i)
+      store_beat_valid_i && !store_beat_ready_o && !flush_i.valid |=>
+      store_beat_valid_i || flush_hits(
+      flush_i, $past(store_beat_i.rob_id)
+  ))
   else $error("store data withdrawn while stalled");
 
   a_ar_id_range :

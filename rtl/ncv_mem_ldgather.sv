@@ -1,6 +1,6 @@
 // ============================================================================
 // ncv_mem_ldgather.sv
-// Strided load beat assembly from load rows
+// Strided and gather load beat assembly
 // ============================================================================
 
 module ncv_mem_ldgather
@@ -14,6 +14,7 @@ module ncv_mem_ldgather
     // Head load of the read-out
     input logic                     active_i,
     input logic                     restart_i,
+    input logic                     indexed_i,
     input eew_e                     eew_i,
     input vl_t                      vl_i,
     input elem_idx_t                vstart_i,
@@ -33,6 +34,14 @@ module ncv_mem_ldgather
     input logic [LdRows-1:0] row_pend_i,
     input logic [LdRows-1:0] row_fill_i,
     input logic [LdRows-1:0] row_err_i,
+
+    // Gather pieces taken from the channel
+    input logic                   record_valid_i,
+    input elem_idx_t              record_elem_i,
+    input logic                   record_upper_i,
+    input logic      [LdRowW-1:0] record_row_i,
+    input logic      [       4:0] record_offset_i,
+    input logic                   record_clear_i,
 
     output logic                        buf_rd_en_o,
     output logic [LdRowW-1:0]           buf_rd_row_o,
@@ -56,55 +65,152 @@ module ncv_mem_ldgather
   vl_t                elem_q;
   logic  [       6:0] row_q;
   logic  [       4:0] pos_q;
+  logic               second_q;
+  logic  [LdRowW-1:0] last_row_q;
   vl_t                beat_end;
   logic               in_beat;
   logic               elem_on;
   walk_t              step;
   logic  [LdRowW-1:0] row0;
   logic  [LdRowW-1:0] row1;
+  logic  [       4:0] pos;
+  logic               need0;
+  logic               need1;
+  logic               use0;
+  logic               use1;
   logic               ready0;
   logic               ready1;
   logic               fire;
+  logic               advance;
   logic               rows_ok;
   logic               final_elem;
   logic               g1_valid_q;
+  vl_t                elem_d;
+
+  // Gather element lookup
+  logic               idx_lower_valid;
+  logic               idx_upper_valid;
+  logic  [LdRowW-1:0] idx_lower_row;
+  logic  [       4:0] idx_offset;
+  logic  [LdRowW-1:0] idx_upper_row;
+  logic               idx_split;
+  logic               idx_two_step;
+  logic               idx_recorded;
+  logic  [LdRowW-1:0] idx_row;
+  logic  [LdRowW-1:0] idx_passed;
+
+  ncv_mem_ldindex u_index (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .record_valid_i (record_valid_i),
+      .record_elem_i  (record_elem_i),
+      .record_upper_i (record_upper_i),
+      .record_row_i   (record_row_i),
+      .record_offset_i(record_offset_i),
+      .clear_i        (record_clear_i),
+      .lookup_elem_i  (elem_idx_t'(elem_d)),
+      .lower_valid_o  (idx_lower_valid),
+      .upper_valid_o  (idx_upper_valid),
+      .lower_row_o    (idx_lower_row),
+      .offset_o       (idx_offset),
+      .upper_row_o    (idx_upper_row)
+  );
+
+  // An element that crosses into a block read into a row not next to its
+  // first row takes a second step, because the two rows may sit in one
+  // buffer bank.
+  assign idx_split = 6'(idx_offset) + (6'd1 << eew_i) > 6'd32;
+  assign idx_two_step = idx_split && idx_upper_row != idx_lower_row + LdRowW'(1);
+  assign idx_recorded = idx_lower_valid && (!idx_split || idx_upper_valid);
+  assign idx_row = (idx_split || second_q) ? idx_upper_row : idx_lower_row;
+  assign idx_passed = idx_row - last_row_q;
 
   assign beat_end = (vl_t'({k_i, 5'd0}) + vl_t'(BeatBytes)) >> eew_i;
   assign in_beat = started_q && elem_q < vl_i && elem_q < beat_end;
   assign elem_on    = (!masked_i || mask_i[elem_q[ElemW-1:0]])
                       && !(fault_valid_i && elem_q >= fault_elem_i);
   assign step = walk_step(pos_q, 1'b0, eew_i, stride_low_i, stride_small_i);
-  assign row0 = first_row_i + LdRowW'(row_q);
-  assign row1 = row0 + LdRowW'(1);
-  assign ready0 = row_fill_i[row0] || (last_seen_i && !row_pend_i[row0]);
-  assign ready1 = row_fill_i[row1] || (last_seen_i && !row_pend_i[row1]);
+
+  // Rows and buffer halves of this step
+  always_comb begin
+    row0  = first_row_i + LdRowW'(row_q);
+    pos   = pos_q;
+    need0 = 1'b1;
+    need1 = step.split;
+    use0  = 1'b1;
+    use1  = 1'b1;
+    if (indexed_i && second_q) begin
+      row0  = idx_upper_row - LdRowW'(1);
+      pos   = idx_offset;
+      need0 = 1'b0;
+      need1 = 1'b1;
+      use0  = 1'b0;
+    end else if (indexed_i) begin
+      row0  = idx_lower_row;
+      pos   = idx_offset;
+      need1 = idx_split && !idx_two_step;
+      use1  = !idx_two_step;
+    end
+    row1 = row0 + LdRowW'(1);
+  end
+
+  // Gather rows are always requested, so a gather step waits for the fill
+  // alone
+  assign ready0 = row_fill_i[row0] || (!indexed_i && last_seen_i && !row_pend_i[row0]);
+  assign ready1 = row_fill_i[row1] || (!indexed_i && last_seen_i && !row_pend_i[row1]);
   // Rows past a fault are taken but never filled, so elements from the
   // fault on only wait for their rows to be taken. The walk never passes
   // a row that is not taken, because passed rows go back to the ring.
-  assign rows_ok = 7'(rows_alloc_i - row_q) > 7'(step.split);
-  assign fire = active_i && in_beat && rows_ok && (!elem_on || (ready0 && (!step.split || ready1)));
+  assign rows_ok = indexed_i || 7'(rows_alloc_i - row_q) > 7'(step.split);
+  assign fire = active_i && in_beat && rows_ok
+                && (!elem_on || ((!indexed_i || idx_recorded)
+                                 && (!need0 || ready0) && (!need1 || ready1)));
+  assign advance = fire && (!indexed_i || !elem_on || !idx_two_step || second_q);
   assign final_elem = elem_q + vl_t'(1) == vl_i;
 
   assign buf_rd_en_o = fire && elem_on;
   assign buf_rd_row_o = row0;
 
+  always_comb begin
+    elem_d = elem_q;
+    if (!started_q) begin
+      elem_d = vl_t'(vstart_i);
+    end else if (advance) begin
+      elem_d = elem_q + vl_t'(1);
+    end
+  end
+
+  // A gather passes the rows below the last one it read, which later
+  // elements may still share
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
-      elem_q    <= '0;
-      row_q     <= '0;
-      pos_q     <= '0;
+      started_q  <= 1'b0;
+      elem_q     <= '0;
+      row_q      <= '0;
+      pos_q      <= '0;
+      second_q   <= 1'b0;
+      last_row_q <= '0;
     end else if (restart_i) begin
       started_q <= 1'b0;
+      second_q  <= 1'b0;
     end else if (active_i && !started_q) begin
-      started_q <= 1'b1;
-      elem_q    <= vl_t'(vstart_i);
-      row_q     <= '0;
-      pos_q     <= walk_pos(base_offset_i, vstart_i[4:0], stride_low_i[4:0]);
+      started_q  <= 1'b1;
+      elem_q     <= elem_d;
+      row_q      <= '0;
+      pos_q      <= walk_pos(base_offset_i, vstart_i[4:0], stride_low_i[4:0]);
+      second_q   <= 1'b0;
+      last_row_q <= first_row_i;
+    end else if (fire && indexed_i) begin
+      elem_q   <= elem_d;
+      second_q <= !advance;
+      if (elem_on) begin
+        row_q      <= row_q + 7'(idx_passed);
+        last_row_q <= idx_row;
+      end
     end else if (fire) begin
       // The last element closes its rows, so the count reaches every row
       // of the load
-      elem_q <= elem_q + vl_t'(1);
+      elem_q <= elem_d;
       row_q  <= row_q + 7'(step.split) + 7'(final_elem || !step.stay);
       pos_q  <= step.next;
     end
@@ -121,6 +227,8 @@ module ncv_mem_ldgather
 
   typedef struct packed {
     logic              on;
+    logic              use0;
+    logic              use1;
     logic [4:0]        pos;
     logic [4:0]        dest;
     logic              low_bank;
@@ -143,11 +251,13 @@ module ncv_mem_ldgather
     if (fire) begin
       g1_q <= '{
           on: elem_on,
-          pos: pos_q,
+          use0: use0,
+          use1: use1,
+          pos: pos,
           dest: 5'(elem_q << eew_i),
           low_bank: row0[0],
-          err0: row_err_i[row0],
-          err1: step.split && row_err_i[row1],
+          err0: need0 && row_err_i[row0],
+          err1: need1 && row_err_i[row1],
           row0: row0
       };
     end
@@ -189,6 +299,7 @@ module ncv_mem_ldgather
   logic       [            7:0] elem_poison;
   logic       [            7:0] elem_err;
   logic       [            7:0] elem_bytes;
+  logic       [            7:0] elem_write;
   beat_t                        data_q;
   byte_mask_t                   poison_q;
   byte_mask_t                   err_q;
@@ -203,6 +314,10 @@ module ncv_mem_ldgather
     elem_poison = 8'(pair_poison >> g1_q.pos);
     elem_err    = 8'(pair_err >> g1_q.pos);
     elem_bytes  = 8'((9'd1 << (9'd1 << eew_i)) - 9'd1);
+    for (int unsigned j = 0; j < 8; j++) begin
+      elem_write[j] = elem_bytes[j]
+                      && ((6'(g1_q.pos) + 6'(j) < 6'(BeatBytes)) ? g1_q.use0 : g1_q.use1);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -212,7 +327,7 @@ module ncv_mem_ldgather
       err_q    <= '0;
     end else if (g1_valid_q && g1_q.on) begin
       for (int unsigned j = 0; j < 8; j++) begin
-        if (elem_bytes[j]) begin
+        if (elem_write[j]) begin
           data_q[8*(5'(g1_q.dest)+5'(j))+:8] <= elem_data[8*j+:8];
           poison_q[5'(g1_q.dest)+5'(j)]      <= elem_poison[j];
           err_q[5'(g1_q.dest)+5'(j)]         <= elem_err[j];
@@ -231,21 +346,21 @@ module ncv_mem_ldgather
 
   // Words read by one element, less those the element before read from the
   // same rows, so a word shared by neighbours is counted once
-  logic [       7:0] touch;
-  logic [       7:0] count_mask;
-  logic [       7:0] prev_touch_q;
-  logic [LdRowW-1:0] prev_row_q;
-  logic              prev_valid_q;
-  logic [       7:0] ce_mask;
-  logic [       7:0] ue_mask;
-  logic [       3:0] ce_count;
-  logic [       3:0] ue_count;
+  logic       [       7:0] touch;
+  logic       [       7:0] count_mask;
+  logic       [       7:0] prev_touch_q;
+  logic       [LdRowW-1:0] prev_row_q;
+  logic                    prev_valid_q;
+  logic       [       7:0] ce_mask;
+  logic       [       7:0] ue_mask;
+  ras_count_t              ce_count;
+  ras_count_t              ue_count;
 
   always_comb begin
     for (int unsigned w = 0; w < 8; w++) begin
       touch[w] = 1'b0;
       for (int unsigned j = 0; j < 8; j++) begin
-        if (elem_bytes[j] && ((6'(g1_q.pos) + 6'(j)) >> 3) == 6'(w)) begin
+        if (elem_write[j] && ((6'(g1_q.pos) + 6'(j)) >> 3) == 6'(w)) begin
           touch[w] = 1'b1;
         end
       end
@@ -258,14 +373,19 @@ module ncv_mem_ldgather
     end
     ce_mask       = count_mask & {word_ce[1], word_ce[0]};
     ue_mask       = count_mask & {word_ue[1], word_ue[0]};
-    ce_count      = 4'($countones(ce_mask));
-    ue_count      = 4'($countones(ue_mask));
+    ce_count      = ras_count_t'($countones(ce_mask));
+    ue_count      = ras_count_t'($countones(ue_mask));
 
+    // Uncorrectable words are logged, corrected ones go in the second class
     event_o       = '0;
     event_o.valid = ue_count != '0 || ce_count != '0;
     event_o.cls   = ue_count != '0 ? RasLdbUe : RasLdbCe;
-    event_o.count = 3'(ue_count != '0 ? ue_count : ce_count);
-    event_o.loc   = RasLocW'({g1_q.row0, 2'd0});
+    event_o.count = ue_count != '0 ? ue_count : ce_count;
+    if (ue_count != '0) begin
+      event_o.second_cls   = RasLdbCe;
+      event_o.second_count = ce_count;
+    end
+    event_o.loc = RasLocW'({g1_q.row0, 2'd0});
     for (int w = 7; w >= 0; w--) begin
       if ((ue_count != '0) ? ue_mask[w] : ce_mask[w]) begin
         event_o.loc = RasLocW'({g1_q.row0 + LdRowW'(w / 4), 2'(w % 4)});

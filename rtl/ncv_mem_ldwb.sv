@@ -280,12 +280,12 @@ module ncv_mem_ldwb
   // Load buffer errors
   // ==========================================================================
 
-  logic [NumLanes-1:0] ce_words0;
-  logic [NumLanes-1:0] ce_words1;
-  logic [NumLanes-1:0] ue_words0;
-  logic [NumLanes-1:0] ue_words1;
-  logic [         3:0] ce_count;
-  logic [         3:0] ue_count;
+  logic       [NumLanes-1:0] ce_words0;
+  logic       [NumLanes-1:0] ce_words1;
+  logic       [NumLanes-1:0] ue_words0;
+  logic       [NumLanes-1:0] ue_words1;
+  ras_count_t                ce_count;
+  ras_count_t                ue_count;
 
   // A row read by two destination beats is counted by the first of them
   always_comb begin
@@ -293,17 +293,19 @@ module ncv_mem_ldwb
     ue_words0     = (s1_valid_q && s1_q.fill0 && s1_q.count0) ? word_ue[0] : '0;
     ce_words1     = (s1_valid_q && s1_q.fill1) ? word_ce[1] : '0;
     ue_words1     = (s1_valid_q && s1_q.fill1) ? word_ue[1] : '0;
-    ce_count      = 4'($countones({ce_words1, ce_words0}));
-    ue_count      = 4'($countones({ue_words1, ue_words0}));
+    ce_count      = ras_count_t'($countones({ce_words1, ce_words0}));
+    ue_count      = ras_count_t'($countones({ue_words1, ue_words0}));
 
+    // Uncorrectable words are logged, corrected ones go in the second class
     event_o       = '0;
-    event_o.count = 3'(ue_count != '0 ? ue_count : ce_count);
-    if (ue_count > 4'd7 || (ue_count == '0 && ce_count > 4'd7)) begin
-      event_o.count = 3'd7;
-    end
     event_o.valid = ue_count != '0 || ce_count != '0;
     event_o.cls   = ue_count != '0 ? RasLdbUe : RasLdbCe;
-    event_o.loc   = RasLocW'({s1_q.row0, 2'd0});
+    event_o.count = ue_count != '0 ? ue_count : ce_count;
+    if (ue_count != '0) begin
+      event_o.second_cls   = RasLdbCe;
+      event_o.second_count = ce_count;
+    end
+    event_o.loc = RasLocW'({s1_q.row0, 2'd0});
     for (int w = NumLanes - 1; w >= 0; w--) begin
       if ((ue_count != '0) ? ue_words1[w] : ce_words1[w]) begin
         event_o.loc = RasLocW'({s1_q.row0 + LdRowW'(1), 2'(w)});
@@ -326,11 +328,15 @@ module ncv_mem_ldwb
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_push |-> out_slot < (OutDepth + 1)'(OutDepth))
   else $error("read-out write queue overflow");
 
+  // A stalled beat may be withdrawn only by a flush of its load, in the
+  // cycle it stalls or the next
   a_wr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o && !wr_ready_i && !flush_hits(
       flush_i, wr_o.rob_id
-  ) |=> wr_valid_o && $stable(
+  ) |=> (wr_valid_o && $stable(
       wr_o
+  )) || flush_hits(
+      flush_i, $past(wr_o.rob_id)
   ))
   else $error("load write changed while stalled");
 

@@ -7,10 +7,16 @@ package ncv_mem_pkg;
 
   import ncv_pkg::*;
 
-  localparam int unsigned LdSlots = 8;
+  // A load holds its ROB entry while it is in the load table, so a table as
+  // deep as the ROB never fills. A store keeps its slot after commit until
+  // its B responses, so a full store table holds the next header back. Only
+  // masked accesses need a mask, so masks sit in smaller side tables.
+  localparam int unsigned LdSlots = RobEntries;
   localparam int unsigned LdSlotW = $clog2(LdSlots);
-  localparam int unsigned StSlots = 8;
+  localparam int unsigned StSlots = RobEntries;
   localparam int unsigned StSlotW = $clog2(StSlots);
+  localparam int unsigned MaskSlots = 8;
+  localparam int unsigned MaskSlotW = $clog2(MaskSlots);
   localparam int unsigned StBeats = NcvCfg.store_beats;
   localparam int unsigned StBeatW = $clog2(StBeats);
   localparam int unsigned AqDepth = NcvCfg.store_addr_entries;
@@ -172,16 +178,17 @@ package ncv_mem_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    rob_id_t    rob_id;
-    eew_e       eew;
-    vl_t        vl;
-    elem_idx_t  vstart;
-    logic       masked;
-    logic [3:0] nregs;
-    logic [4:0] base_offset;
-    logic       strided;
-    logic [6:0] stride_low;
-    logic       stride_small;
+    rob_id_t            rob_id;
+    eew_e               eew;
+    vl_t                vl;
+    elem_idx_t          vstart;
+    logic               masked;
+    logic [3:0]         nregs;
+    logic [4:0]         base_offset;
+    logic               strided;
+    logic [6:0]         stride_low;
+    logic               stride_small;
+    logic [MaskSlotW:0] mask_ptr;
   } st_info_t;
 
   // One AW burst of a committed store. vbeat is the burst's first beat in

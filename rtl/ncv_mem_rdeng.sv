@@ -119,19 +119,25 @@ module ncv_mem_rdeng
   // AR register
   // --------------------------------------------------------------------------
 
+  // An accepted request drives AR in its own cycle when the register is
+  // empty, because the load loop budget has no cycle for a register here.
+  // AR is then combinational from the channel register, the load hold and
+  // the ID pool. A request the bus does not take waits in the register.
   logic                       ar_valid_q;
   logic [       IdW-1:0]      ar_id_q;
   logic [    PaddrW-1:0]      ar_addr_q;
   logic [           1:0]      ar_len_q;
   logic [NumReadIds-1:0][1:0] id_len_q;
+  logic                       ar_direct;
 
   assign req_ready_o = (!ar_valid_q || ar_ready_i) && alloc_ready;
   assign accept      = req_valid_i && req_ready_o;
+  assign ar_direct   = !ar_valid_q && accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (accept) begin
+    end else if (accept && !(ar_direct && ar_ready_i)) begin
       ar_valid_q <= 1'b1;
     end else if (ar_ready_i) begin
       ar_valid_q <= 1'b0;
@@ -147,10 +153,10 @@ module ncv_mem_rdeng
     end
   end
 
-  assign ar_valid_o = ar_valid_q;
-  assign ar_id_o    = ar_id_q;
-  assign ar_addr_o  = ar_addr_q;
-  assign ar_len_o   = ar_len_q;
+  assign ar_valid_o = ar_valid_q || ar_direct;
+  assign ar_id_o    = ar_valid_q ? ar_id_q : alloc_id;
+  assign ar_addr_o  = ar_valid_q ? ar_addr_q : req_i.paddr;
+  assign ar_len_o   = ar_valid_q ? ar_len_q : req_i.beats_m1;
 
   // --------------------------------------------------------------------------
   // Row state
@@ -220,9 +226,22 @@ module ncv_mem_rdeng
     end
   end
 
+  // The row an R beat delivers reads as filled in its own cycle, so the
+  // read-out can select it at once and the load loop keeps its budget. The
+  // buffer read returns that beat through the write-through below. This puts
+  // the R channel ID lookup in front of the read-out select.
+  logic [LdRows-1:0] deliver_rows;
+
+  always_comb begin
+    deliver_rows = '0;
+    if (deliver_valid) begin
+      deliver_rows[deliver_row] = 1'b1;
+    end
+  end
+
   assign row_pend_o = pend_q;
-  assign row_fill_o = fill_q;
-  assign row_err_o  = err_q;
+  assign row_fill_o = fill_q | deliver_rows;
+  assign row_err_o  = err_q | (r_error ? deliver_rows : '0);
 
   // --------------------------------------------------------------------------
   // Load buffer
@@ -240,15 +259,43 @@ module ncv_mem_rdeng
     );
   end
 
+  // Write-through for a row read in the cycle it is written
+  logic              through_valid_q;
+  logic [LdRowW-1:0] through_row_q;
+  logic [  BufW-1:0] through_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      through_valid_q <= 1'b0;
+    end else begin
+      through_valid_q <= deliver_valid && rd_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (deliver_valid && rd_en_i) begin
+      through_row_q  <= deliver_row;
+      through_code_q <= wr_code;
+    end
+  end
+
   for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
     logic              bank_rd;
     logic [LdRowW-2:0] bank_rd_row;
     logic [LdRowW-2:0] next_row;
+    logic [LdRowW-2:0] bank_rd_row_q;
+    logic [  BufW-1:0] ram_data;
 
     always_comb begin
       bank_rd     = rd_en_i;
       next_row    = rd_row_i[LdRowW-1:1] + (LdRowW - 1)'(rd_row_i[0]);
       bank_rd_row = (rd_row_i[0] == 1'(bank)) ? rd_row_i[LdRowW-1:1] : next_row;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (bank_rd) begin
+        bank_rd_row_q <= bank_rd_row;
+      end
     end
 
     ncv_ram_1r1w #(
@@ -258,33 +305,41 @@ module ncv_mem_rdeng
         .clk_i    (clk_i),
         .rd_en_i  (bank_rd),
         .rd_addr_i(bank_rd_row),
-        .rd_data_o(rd_data_o[bank]),
+        .rd_data_o(ram_data),
         .wr_en_i  (deliver_valid && deliver_row[0] == 1'(bank)),
         .wr_addr_i(deliver_row[LdRowW-1:1]),
         .wr_data_i(wr_code)
     );
+
+    assign rd_data_o[bank] = (through_valid_q && through_row_q == {bank_rd_row_q, 1'(bank)})
+                             ? through_code_q : ram_data;
   end
 
   // --------------------------------------------------------------------------
   // Bus events
   // --------------------------------------------------------------------------
 
-  // One event per cycle. An expiry in the cycle of a late or unexpected
-  // response loses the smaller event's count.
+  // An expiry is logged ahead of a late or unexpected response in the same
+  // cycle, which goes in the second class. The two responses never meet,
+  // because a quarantined ID is not free.
+  ras_class_e rsp_cls;
+  logic       rsp_event;
+
+  assign rsp_cls   = late ? RasLateRsp : RasUnexpRsp;
+  assign rsp_event = late || unexpected;
+
   always_comb begin
     event_o       = '0;
-    event_o.count = 3'd1;
-    event_o.loc   = RasLocW'(drop_id);
+    event_o.valid = expire_valid || rsp_event;
+    event_o.count = ras_count_t'(1);
     if (expire_valid) begin
-      event_o.valid = 1'b1;
-      event_o.cls   = RasRdTimeout;
-      event_o.loc   = RasLocW'(expire_id);
-    end else if (late) begin
-      event_o.valid = 1'b1;
-      event_o.cls   = RasLateRsp;
-    end else if (unexpected) begin
-      event_o.valid = 1'b1;
-      event_o.cls   = RasUnexpRsp;
+      event_o.cls          = RasRdTimeout;
+      event_o.loc          = RasLocW'(expire_id);
+      event_o.second_cls   = rsp_cls;
+      event_o.second_count = ras_count_t'(rsp_event);
+    end else begin
+      event_o.cls = rsp_cls;
+      event_o.loc = RasLocW'(drop_id);
     end
   end
 

@@ -20,6 +20,7 @@ module ncv_mem_readout
     input  logic      req_valid_i,
     input  lsu_req_t  req_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic      req_hold_o,
 
     // Row ring
     input  logic           alloc_valid_i,
@@ -53,12 +54,11 @@ module ncv_mem_readout
     output ras_event_t event_o
 );
 
-  localparam int unsigned OldDepth = 4;
-  localparam int unsigned OldPtrW = $clog2(OldDepth);
   localparam int unsigned RowCntW = LdRowW + 1;
 
   typedef logic [LdSlotW-1:0] slot_t;
   typedef logic [LdSlotW:0] slot_cnt_t;
+  typedef logic [MaskSlotW:0] mask_ptr_t;
 
   typedef struct packed {
     rob_id_t              rob_id;
@@ -78,8 +78,10 @@ module ncv_mem_readout
     logic [5:0]           first_beat;
     logic [6:0]           row_count;
     logic                 strided;
+    logic                 indexed;
     logic [6:0]           stride_low;
     logic                 stride_small;
+    mask_ptr_t            mask_ptr;
   } ld_info_t;
 
   // ==========================================================================
@@ -87,9 +89,13 @@ module ncv_mem_readout
   // ==========================================================================
 
   ld_info_t  [LdSlots-1:0] info_q;
-  logic      [   Vlen-1:0] mask_q       [LdSlots];
+  logic      [   Vlen-1:0] mask_q       [MaskSlots];
+  mask_ptr_t               mask_head_q;
+  mask_ptr_t               mask_tail_q;
+  logic                    mask_room;
+  logic                    hdr_take;
   logic      [LdSlots-1:0] last_seen_q;
-  logic      [        6:0] rows_q       [LdSlots];
+  logic      [        6:0] rows_q       [  LdSlots];
   ld_fault_t [LdSlots-1:0] chan_fault_q;
   slot_t                   head_q;
   slot_cnt_t               count_q;
@@ -97,7 +103,10 @@ module ncv_mem_readout
   slot_t                   cur_slot;
   logic                    head_pop;
 
-  assign hdr_ready_o = count_q != slot_cnt_t'(LdSlots);
+  // A masked load also needs a mask slot
+  assign mask_room   = mask_tail_q - mask_head_q != mask_ptr_t'(MaskSlots);
+  assign hdr_ready_o = count_q != slot_cnt_t'(LdSlots) && (!hdr_i.masked || mask_room);
+  assign hdr_take    = hdr_valid_i && hdr_ready_o;
   assign cur_slot    = head_q + slot_t'(count_q) - slot_t'(1);
 
   // Rows taken per load, modulo 128. A load's first rows can be taken in
@@ -193,143 +202,82 @@ module ncv_mem_readout
           first_beat: hdr_i.first_beat,
           row_count: hdr_i.row_count,
           strided: hdr_i.mop == MopStrided,
+          indexed: hdr_i.mop inside {MopIdxUnord, MopIdxOrd},
           stride_low: hdr_i.stride_low,
-          stride_small: hdr_i.stride_small
+          stride_small: hdr_i.stride_small,
+          mask_ptr: mask_tail_q
       };
-      mask_q[head_q+slot_t'(count_q)] <= hdr_i.mask;
+    end
+    if (hdr_take && hdr_i.masked) begin
+      mask_q[mask_tail_q[MaskSlotW-1:0]] <= hdr_i.mask;
     end
   end
+
+  // ==========================================================================
+  // Gather element table owner
+  // ==========================================================================
+
+  // Gathers share one element table, so the pieces of a gather wait on the
+  // channel while an older gather is still in the load table. The table is
+  // cleared when its gather leaves or is flushed.
+  logic older_indexed;
+  logic kept_indexed;
+  logic record_clear;
+
+  always_comb begin
+    older_indexed = 1'b0;
+    kept_indexed  = 1'b0;
+    for (int i = 0; i < LdSlots; i++) begin
+      if (slot_cnt_t'(i + 1) < count_q && info_q[head_q+slot_t'(i)].indexed) begin
+        older_indexed = 1'b1;
+      end
+      if (slot_cnt_t'(i) < flush_rel && info_q[head_q+slot_t'(i)].indexed) begin
+        kept_indexed = 1'b1;
+      end
+    end
+  end
+
+  assign req_hold_o   = count_q != '0 && info_q[cur_slot].indexed && older_indexed;
+  assign record_clear = (head_pop && info_q[head_q].indexed) || (load_flush && !kept_indexed);
 
   // ==========================================================================
   // Old destination reads
   // ==========================================================================
 
-  typedef struct packed {
-    logic    valid;
-    rob_id_t rob_id;
-  } rd_tag_t;
-
-  slot_cnt_t                      old_rel_q;
-  logic      [      BeatIdxW-1:0] old_k_q;
-  rd_tag_t   [VrfReadLatency-1:0] old_pipe_q;
-  old_beat_t [      OldDepth-1:0] old_q;
-  logic      [       OldPtrW-1:0] old_rd_q;
-  logic      [         OldPtrW:0] old_count_q;
-  logic      [         OldPtrW:0] old_count_d;
-  logic      [         OldPtrW:0] old_inflight;
+  // The reader uses a few fields of its load, and its offset reaches the
+  // table depth, whose top bit drops in the slot index
   /* verilator lint_off UNUSEDSIGNAL */
-  ld_info_t                       old_info;
+  slot_cnt_t old_rel;
+  ld_info_t  old_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           old_active;
-  logic                           old_last;
-  logic                           old_fire;
-  logic                           old_skip;
-  logic                           old_push;
-  logic                           old_pop;
+  logic      old_ready;
+  logic      old_pop;
+  old_beat_t old_head;
 
-  assign old_info   = info_q[head_q+slot_t'(old_rel_q)];
-  assign old_active = old_rel_q < count_q && !flush_hits(flush_i, old_info.rob_id);
-  assign old_last   = old_k_q == BeatIdxW'({old_info.nregs, 1'b0} - 5'd1);
-  assign old_skip   = old_active && !old_info.vd_read;
+  assign old_info = info_q[head_q+slot_t'(old_rel)];
 
-  always_comb begin
-    old_inflight = '0;
-    for (int i = 0; i < VrfReadLatency; i++) begin
-      old_inflight = old_inflight + (OldPtrW + 1)'(old_pipe_q[i].valid);
-    end
-  end
-
-  assign rd_valid_o    = old_active && old_info.vd_read
-                         && (old_count_q + old_inflight < (OldPtrW + 1)'(OldDepth));
-  assign rd_req_o.preg = old_info.vd_old_preg[old_k_q[BeatIdxW-1:1]];
-  assign rd_req_o.beat = old_k_q[0];
-  assign old_fire = rd_valid_o && rd_gnt_i;
-
-  // Reader position, relative to the table head. A load without an old
-  // destination can leave the table before the reader has stepped over it.
-  slot_cnt_t old_pop_step;
-
-  assign old_pop_step = slot_cnt_t'(head_pop && old_rel_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_rel_q <= '0;
-      old_k_q   <= '0;
-    end else begin
-      if (load_flush && old_rel_q >= flush_rel) begin
-        old_rel_q <= flush_rel - slot_cnt_t'(head_pop);
-        old_k_q   <= '0;
-      end else if (head_pop && old_rel_q == '0) begin
-        old_k_q <= '0;
-      end else if (old_skip || (old_fire && old_last)) begin
-        old_rel_q <= old_rel_q + slot_cnt_t'(1) - old_pop_step;
-        old_k_q   <= '0;
-      end else begin
-        old_rel_q <= old_rel_q - old_pop_step;
-        if (old_fire) begin
-          old_k_q <= old_k_q + BeatIdxW'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_pipe_q <= '0;
-    end else begin
-      old_pipe_q[0] <= '{valid: old_fire, rob_id: old_info.rob_id};
-      for (int i = 1; i < VrfReadLatency; i++) begin
-        old_pipe_q[i] <= old_pipe_q[i-1];
-      end
-      for (int i = 0; i < VrfReadLatency; i++) begin
-        if (flush_hits(flush_i, old_pipe_q[i].rob_id)) begin
-          old_pipe_q[i].valid <= 1'b0;
-        end
-      end
-      if (flush_hits(flush_i, old_info.rob_id)) begin
-        old_pipe_q[0].valid <= 1'b0;
-      end
-    end
-  end
-
-  // Old beat queue. A flush removes its youngest entries.
-  logic [OldPtrW:0] old_keep;
-
-  assign old_push = old_pipe_q[VrfReadLatency-1].valid && !flush_hits(
-      flush_i, old_pipe_q[VrfReadLatency-1].rob_id
+  ncv_mem_ldold u_old (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .count_i       (count_q),
+      .head_pop_i    (head_pop),
+      .load_flush_i  (load_flush),
+      .flush_rel_i   (flush_rel),
+      .flush_i       (flush_i),
+      .rel_o         (old_rel),
+      .rob_id_i      (old_info.rob_id),
+      .vd_read_i     (old_info.vd_read),
+      .nregs_i       (old_info.nregs),
+      .vd_old_preg_i (old_info.vd_old_preg),
+      .rd_valid_o    (rd_valid_o),
+      .rd_req_o      (rd_req_o),
+      .rd_gnt_i      (rd_gnt_i),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .pop_i         (old_pop),
+      .ready_o       (old_ready),
+      .head_o        (old_head)
   );
-
-  always_comb begin
-    old_keep = old_count_q;
-    for (int i = OldDepth - 1; i >= 0; i--) begin
-      if ((OldPtrW + 1)'(i) < old_count_q && flush_hits(
-              flush_i, old_q[old_rd_q+OldPtrW'(i)].rob_id
-          )) begin
-        old_keep = (OldPtrW + 1)'(i);
-      end
-    end
-    old_count_d = old_keep - (OldPtrW + 1)'(old_pop) + (OldPtrW + 1)'(old_push);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_rd_q    <= '0;
-      old_count_q <= '0;
-    end else begin
-      old_rd_q    <= old_rd_q + OldPtrW'(old_pop);
-      old_count_q <= old_count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (old_push) begin
-      old_q[old_rd_q+OldPtrW'(old_keep)] <= '{
-          data: rd_rsp_i.data,
-          poison: rd_rsp_i.poison,
-          rob_id: old_pipe_q[VrfReadLatency-1].rob_id
-      };
-    end
-  end
 
   // ==========================================================================
   // Read-out select
@@ -338,6 +286,7 @@ module ncv_mem_readout
   /* verilator lint_off UNUSEDSIGNAL */
   ld_info_t                   info;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                       walked;
   logic        [    Vlen-1:0] head_mask;
   logic        [BeatIdxW-1:0] ro_k_q;
   ld_fault_t                  ro_fault_q;
@@ -363,16 +312,33 @@ module ncv_mem_readout
   logic        [         6:0] g_passed;
 
   assign info      = info_q[head_q];
-  assign head_mask = mask_q[head_q];
+  assign walked    = info.strided || info.indexed;
+  assign head_mask = info.masked ? mask_q[info.mask_ptr[MaskSlotW-1:0]] : '1;
   assign ro_last   = ro_k_q == BeatIdxW'({info.nregs, 1'b0} - 5'd1);
+
+  // Mask slots are a ring in load order. A flush returns the tail to the
+  // pointer the oldest flushed load saw at its header.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_head_q <= '0;
+      mask_tail_q <= '0;
+    end else begin
+      mask_head_q <= mask_head_q + mask_ptr_t'(head_pop && info.masked);
+      if (load_flush) begin
+        mask_tail_q <= info_q[head_q+slot_t'(flush_rel)].mask_ptr;
+      end else if (hdr_take && hdr_i.masked) begin
+        mask_tail_q <= mask_tail_q + mask_ptr_t'(1);
+      end
+    end
+  end
 
   always_comb begin
     rel0   = $signed({4'd0, ro_k_q}) - $signed({2'd0, info.first_beat});
     rel1   = rel0 + 8'sd1;
     in0    = rel0 >= 0 && rel0 < $signed({1'b0, info.row_count});
     in1    = rel1 >= 0 && rel1 < $signed({1'b0, info.row_count});
-    need0  = in0 && !info.strided;
-    need1  = in1 && !info.strided && info.base_offset != '0;
+    need0  = in0 && !walked;
+    need1  = in1 && !walked && info.base_offset != '0;
     row0   = info.first_row + LdRowW'(rel0);
     row1   = row0 + LdRowW'(1);
     ready0 = row_fill_i[row0] || (last_seen_q[head_q] && !row_pend_i[row0]);
@@ -381,11 +347,11 @@ module ncv_mem_readout
 
   // A strided beat waits for its assembly, and its last beat for the last
   // request, after which every row of the load is taken
-  assign beat_ready = info.strided ? g_ready && (!ro_last || last_seen_q[head_q])
+  assign beat_ready = walked ? g_ready && (!ro_last || last_seen_q[head_q])
                                    : (!need0 || ready0) && (!need1 || ready1);
   assign ro_go = count_q != '0 && !flush_hits(
       flush_i, info.rob_id
-  ) && beat_ready && (!info.vd_read || old_count_q != '0) && out_room;
+  ) && beat_ready && (!info.vd_read || old_ready) && out_room;
   assign old_pop = ro_go && info.vd_read;
   assign head_pop = ro_go && ro_last;
 
@@ -416,7 +382,7 @@ module ncv_mem_readout
     active    = beat_active(ro_k_q, info.eew, vl_t'(info.vstart), info.vl, info.masked, head_mask);
     mask_bits = beat_mask_bits(ro_k_q, info.eew, head_mask);
     for (int unsigned x = 0; x < BeatBytes; x++) begin
-      if (info.strided) begin
+      if (walked) begin
         byte_err[x] = g_err[x];
       end else if (5'(x) < 5'(BeatBytes - info.base_offset) || info.base_offset == '0) begin
         byte_err[x] = in0 && row_err_i[row0];
@@ -459,7 +425,7 @@ module ncv_mem_readout
     freed_d = ro_freed_q;
     if (ro_last) begin
       freed_d = rows_q[head_q];
-    end else if (info.strided) begin
+    end else if (walked) begin
       freed_d = g_passed;
     end else if (rel1 > $signed({1'b0, info.row_count})) begin
       freed_d = info.row_count;
@@ -540,37 +506,44 @@ module ncv_mem_readout
   logic       [LdRowW-1:0] g_rd_row;
 
   ncv_mem_ldgather u_gather (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .active_i      (count_q != '0 && info.strided && !flush_hits(flush_i, info.rob_id)),
-      .restart_i     (head_flush || head_pop),
-      .eew_i         (info.eew),
-      .vl_i          (info.vl),
-      .vstart_i      (info.vstart),
-      .masked_i      (info.masked),
-      .mask_i        (head_mask),
-      .base_offset_i (info.base_offset),
-      .stride_low_i  (info.stride_low),
-      .stride_small_i(info.stride_small),
-      .first_row_i   (info.first_row),
-      .last_seen_i   (last_seen_q[head_q]),
-      .rows_alloc_i  (rows_q[head_q]),
-      .fault_valid_i (chan_fault_q[head_q].valid),
-      .fault_elem_i  (chan_fault_q[head_q].elem),
-      .k_i           (ro_k_q),
-      .take_i        (ro_go && info.strided),
-      .row_pend_i    (row_pend_i),
-      .row_fill_i    (row_fill_i),
-      .row_err_i     (row_err_i),
-      .buf_rd_en_o   (g_rd_en),
-      .buf_rd_row_o  (g_rd_row),
-      .buf_rd_data_i (buf_rd_data_i),
-      .ready_o       (g_ready),
-      .data_o        (g_data),
-      .poison_o      (g_poison),
-      .err_o         (g_err),
-      .passed_o      (g_passed),
-      .event_o       (g_event)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (count_q != '0 && walked && !flush_hits(flush_i, info.rob_id)),
+      .restart_i      (head_flush || head_pop),
+      .indexed_i      (info.indexed),
+      .eew_i          (info.eew),
+      .vl_i           (info.vl),
+      .vstart_i       (info.vstart),
+      .masked_i       (info.masked),
+      .mask_i         (head_mask),
+      .base_offset_i  (info.base_offset),
+      .stride_low_i   (info.stride_low),
+      .stride_small_i (info.stride_small),
+      .first_row_i    (info.first_row),
+      .last_seen_i    (last_seen_q[head_q]),
+      .rows_alloc_i   (rows_q[head_q]),
+      .fault_valid_i  (chan_fault_q[head_q].valid),
+      .fault_elem_i   (chan_fault_q[head_q].elem),
+      .k_i            (ro_k_q),
+      .take_i         (ro_go && walked),
+      .row_pend_i     (row_pend_i),
+      .row_fill_i     (row_fill_i),
+      .row_err_i      (row_err_i),
+      .record_valid_i (req_valid_i && info_q[cur_slot].indexed && !req_i.skip && !req_i.fault),
+      .record_elem_i  (req_i.elem_first),
+      .record_upper_i (req_i.upper),
+      .record_row_i   (req_i.row),
+      .record_offset_i(req_i.offset),
+      .record_clear_i (record_clear),
+      .buf_rd_en_o    (g_rd_en),
+      .buf_rd_row_o   (g_rd_row),
+      .buf_rd_data_i  (buf_rd_data_i),
+      .ready_o        (g_ready),
+      .data_o         (g_data),
+      .poison_o       (g_poison),
+      .err_o          (g_err),
+      .passed_o       (g_passed),
+      .event_o        (g_event)
   );
 
   // The assembly runs only while a strided load is at the head, when the
@@ -601,11 +574,11 @@ module ncv_mem_readout
         row0: row0,
         sel_load: sel_load,
         sel_ones: sel_ones,
-        old: old_q[old_rd_q],
+        old: old_head,
         fault: beat_fault,
         kind: info.kind,
         vd_read: info.vd_read,
-        gathered: info.strided,
+        gathered: walked,
         data: g_data,
         data_poison: g_poison
     };
@@ -633,9 +606,19 @@ module ncv_mem_readout
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (LdSlots >= RobEntries)
+    else $fatal(1, "load table shallower than the ROB");
+  end
+
   a_hdr_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_i |-> hdr_ready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_i |-> count_q != slot_cnt_t'(LdSlots))
   else $error("load header pushed into a full table");
+
+  a_mask_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mask_tail_q - mask_head_q <= mask_ptr_t'(MaskSlots))
+  else $error("mask slots over-allocated");
 
   a_req_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -646,19 +629,10 @@ module ncv_mem_readout
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_used_q <= RowCntW'(LdRows))
   else $error("load rows over-allocated");
 
-  a_old_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) old_count_q <= (OldPtrW + 1)'(OldDepth))
-  else $error("old destination queue overflow");
-
   a_old_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      old_pop |-> old_q[old_rd_q].rob_id == info.rob_id)
+      old_pop |-> old_head.rob_id == info.rob_id)
   else $error("old destination beat of another load");
-
-  a_old_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      old_pipe_q[VrfReadLatency-1].valid |-> rd_rsp_valid_i)
-  else $error("VRF response missing");
 
   a_one_buffer_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(wb_event.valid && g_event.valid))

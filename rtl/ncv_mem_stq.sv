@@ -46,12 +46,12 @@ module ncv_mem_stq
     output st_job_t job_o,
 
     // Store records for the write engine
-    output st_info_t [StSlots-1:0]              info_o,
-    output logic     [StSlots-1:0][   Vlen-1:0] mask_o,
-    output vl_t      [StSlots-1:0]              lim_o,
-    output logic     [StSlots-1:0][StBeatW-1:0] data_base_o,
-    input  logic     [StSlots-1:0]              w_busy_i,
-    input  logic     [StSlots-1:0]              b_busy_i,
+    output st_info_t [  StSlots-1:0]              info_o,
+    output logic     [MaskSlots-1:0][   Vlen-1:0] mask_o,
+    output vl_t      [  StSlots-1:0]              lim_o,
+    output logic     [  StSlots-1:0][StBeatW-1:0] data_base_o,
+    input  logic     [  StSlots-1:0]              w_busy_i,
+    input  logic     [  StSlots-1:0]              b_busy_i,
 
     // Data buffer read, positions p and p + 1
     input  logic                         data_rd_en_i,
@@ -65,6 +65,7 @@ module ncv_mem_stq
   typedef logic [StSlotW:0] slot_cnt_t;
   typedef logic [AqW:0] aq_cnt_t;
   typedef logic [StBeatW:0] data_cnt_t;
+  typedef logic [MaskSlotW:0] mask_ptr_t;
 
   typedef struct packed {
     logic       valid;
@@ -87,26 +88,29 @@ module ncv_mem_stq
 
   // Counts relative to the head, each a prefix in program order:
   // headers, data started, status sent, committed, drain read, data freed.
-  slot_t                                head_q;
-  slot_cnt_t                            hdr_n_q;
-  slot_cnt_t                            data_n_q;
-  slot_cnt_t                            stat_n_q;
-  slot_cnt_t                            commit_n_q;
-  slot_cnt_t                            drain_n_q;
-  slot_cnt_t                            free_n_q;
+  slot_t                                  head_q;
+  slot_cnt_t                              hdr_n_q;
+  slot_cnt_t                              data_n_q;
+  slot_cnt_t                              stat_n_q;
+  slot_cnt_t                              commit_n_q;
+  slot_cnt_t                              drain_n_q;
+  slot_cnt_t                              free_n_q;
 
-  st_info_t  [StSlots-1:0]              info_q;
-  logic      [StSlots-1:0][   Vlen-1:0] mask_q;
-  logic      [StSlots-1:0]              last_seen_q;
-  fault_t    [StSlots-1:0]              fault_q;
-  aq_cnt_t   [StSlots-1:0]              aq_count_q;
-  logic      [StSlots-1:0]              range_q;
-  logic      [StSlots-1:0][ BlockW-1:0] lo_q;
-  logic      [StSlots-1:0][ BlockW-1:0] hi_q;
-  logic      [StSlots-1:0][StBeatW-1:0] data_base_q;
-  logic      [StSlots-1:0][        4:0] data_cnt_q;
-  logic      [StSlots-1:0]              data_done_q;
-  rob_id_t   [StSlots-1:0]              data_rob_q;
+  st_info_t  [  StSlots-1:0]              info_q;
+  logic      [MaskSlots-1:0][   Vlen-1:0] mask_q;
+  mask_ptr_t                              mask_head_q;
+  mask_ptr_t                              mask_tail_q;
+  logic      [  StSlots-1:0]              last_seen_q;
+  fault_t    [  StSlots-1:0]              fault_q;
+  fault_t    [  StSlots-1:0]              poison_q;
+  aq_cnt_t   [  StSlots-1:0]              aq_count_q;
+  logic      [  StSlots-1:0]              range_q;
+  logic      [  StSlots-1:0][ BlockW-1:0] lo_q;
+  logic      [  StSlots-1:0][ BlockW-1:0] hi_q;
+  logic      [  StSlots-1:0][StBeatW-1:0] data_base_q;
+  logic      [  StSlots-1:0][        4:0] data_cnt_q;
+  logic      [  StSlots-1:0]              data_done_q;
+  rob_id_t   [  StSlots-1:0]              data_rob_q;
 
   // Relative counts reach StSlots, whose top bit drops in the slot index
   /* verilator lint_off UNUSEDSIGNAL */
@@ -158,16 +162,17 @@ module ncv_mem_stq
 
   // One address queue entry is kept spare, so a full queue and an empty one
   // never share a pointer difference.
-  assign aq_tail     = aq_head_q + AqW'(aq_used_q);
-  assign hdr_ready_o = hdr_n_q != slot_cnt_t'(StSlots);
-  assign req_entry   = !req_i.skip && !req_i.fault;
+  assign aq_tail = aq_head_q + AqW'(aq_used_q);
+  assign hdr_ready_o = hdr_n_q != slot_cnt_t'(StSlots)
+                       && (!hdr_i.masked || mask_tail_q - mask_head_q != mask_ptr_t'(MaskSlots));
+  assign req_entry = !req_i.skip && !req_i.fault;
   assign req_ready_o = !req_entry || aq_used_q < aq_cnt_t'(AqDepth - 1);
-  assign hdr_take    = hdr_valid_i && hdr_ready_o;
-  assign req_take    = req_valid_i && req_ready_o;
-  assign cur_slot    = slot_at(hdr_n_q - slot_cnt_t'(1));
-  assign req_block   = req_i.paddr[PaddrW-1:5];
-  assign req_end     = req_block + BlockW'(req_i.beats_m1) + BlockW'(1);
-  assign req_vbeat   = 5'((req_i.reg_offset + RegOffsetW'(info_q[cur_slot].base_offset)) >>> 5);
+  assign hdr_take = hdr_valid_i && hdr_ready_o;
+  assign req_take = req_valid_i && req_ready_o;
+  assign cur_slot = slot_at(hdr_n_q - slot_cnt_t'(1));
+  assign req_block = req_i.paddr[PaddrW-1:5];
+  assign req_end = req_block + BlockW'(req_i.beats_m1) + BlockW'(1);
+  assign req_vbeat = 5'((req_i.reg_offset + RegOffsetW'(info_q[cur_slot].base_offset)) >>> 5);
 
   always_ff @(posedge clk_i) begin
     if (hdr_take) begin
@@ -184,9 +189,12 @@ module ncv_mem_stq
           base_offset: hdr_i.base_offset,
           strided: hdr_i.mop == MopStrided,
           stride_low: hdr_i.stride_low,
-          stride_small: hdr_i.stride_small
+          stride_small: hdr_i.stride_small,
+          mask_ptr: mask_tail_q
       };
-      mask_q[slot_at(hdr_n_q)] <= hdr_i.mask;
+    end
+    if (hdr_take && hdr_i.masked) begin
+      mask_q[mask_tail_q[MaskSlotW-1:0]] <= hdr_i.mask;
     end
     if (req_take && req_entry) begin
       if (!range_q[cur_slot] || req_block < lo_q[cur_slot]) begin
@@ -273,10 +281,52 @@ module ncv_mem_stq
   assign data_tail = data_head_q + StBeatW'(data_used_q);
   assign beat_drop = flush_hits(flush_i, beat_i.rob_id);
   assign data_slot = (beat_i.beat == '0) ? slot_at(data_n_q) : slot_at(data_n_q - slot_cnt_t'(1));
+
+  // A first beat waits for its header, whose vl and mask place the poison
+  // of every beat
   assign beat_ready_o = beat_drop || (data_used_q != data_cnt_t'(StBeats)
-                                      && (beat_i.beat != '0 || data_n_q != slot_cnt_t'(StSlots)));
+                                      && (beat_i.beat != '0 || data_n_q < hdr_n_q));
   assign beat_take = beat_valid_i && beat_ready_o;
   assign beat_store = beat_take && !beat_drop;
+
+  // Poisoned data. The lowest active element with a byte in a poisoned word
+  // faults with cause 19, and only the elements below it are written.
+  /* verilator lint_off UNUSEDSIGNAL */
+  st_info_t   data_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  byte_mask_t data_active;
+  byte_mask_t poison_hit;
+  vl_t        poison_elem;
+
+  assign data_info = info_q[data_slot];
+
+  always_comb begin
+    data_active = beat_active(
+      beat_i.beat,
+      data_info.eew,
+      vl_t'(data_info.vstart),
+      data_info.vl,
+      data_info.masked,
+      mask_q[data_info.mask_ptr[MaskSlotW-1:0]]
+    );
+    for (int unsigned x = 0; x < BeatBytes; x++) begin
+      poison_hit[x] = data_active[x] && beat_i.poison[x/8];
+    end
+    poison_elem = '0;
+    for (int x = BeatBytes - 1; x >= 0; x--) begin
+      if (poison_hit[x]) begin
+        poison_elem = byte_elem(beat_i.beat, data_info.eew, x);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_q <= '0;
+    end else if (beat_store && (beat_i.beat == '0 || !poison_q[data_slot].valid)) begin
+      poison_q[data_slot] <= '{valid: |poison_hit, cause: CauseHwError, elem: poison_elem};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,6 +399,18 @@ module ncv_mem_stq
   // Status
   // ==========================================================================
 
+  // An address fault wins over poison at the same element
+  fault_t [StSlots-1:0] first_fault;
+
+  always_comb begin
+    for (int s = 0; s < StSlots; s++) begin
+      first_fault[s] = fault_q[s];
+      if (poison_q[s].valid && (!fault_q[s].valid || poison_q[s].elem < fault_q[s].elem)) begin
+        first_fault[s] = poison_q[s];
+      end
+    end
+  end
+
   logic    stat_go;
   slot_t   stat_slot;
   logic    status_valid_q;
@@ -372,9 +434,9 @@ module ncv_mem_stq
     if (stat_go) begin
       status_q          <= '0;
       status_q.rob_id   <= info_q[stat_slot].rob_id;
-      status_q.exc      <= fault_q[stat_slot].valid;
-      status_q.cause    <= fault_q[stat_slot].valid ? fault_q[stat_slot].cause : CauseNone;
-      status_q.exc_elem <= elem_idx_t'(fault_q[stat_slot].elem);
+      status_q.exc      <= first_fault[stat_slot].valid;
+      status_q.cause    <= first_fault[stat_slot].valid ? first_fault[stat_slot].cause : CauseNone;
+      status_q.exc_elem <= elem_idx_t'(first_fault[stat_slot].elem);
     end
   end
 
@@ -513,6 +575,22 @@ module ncv_mem_stq
     aq_keep = aq_keep - drain_idx_q;
   end
 
+  // Mask slots are a ring in store order, freed with the store's slot. A
+  // flush returns the tail to the pointer of the oldest flushed header.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_head_q <= '0;
+      mask_tail_q <= '0;
+    end else begin
+      mask_head_q <= mask_head_q + mask_ptr_t'(head_free && info_q[head_q].masked);
+      if (st_flush && flush_rel < hdr_n_q) begin
+        mask_tail_q <= info_q[slot_at(flush_rel)].mask_ptr;
+      end else if (hdr_take && hdr_i.masked) begin
+        mask_tail_q <= mask_tail_q + mask_ptr_t'(1);
+      end
+    end
+  end
+
   function automatic slot_cnt_t clip(slot_cnt_t value);
     return (st_flush && value > flush_rel) ? flush_rel : value;
   endfunction
@@ -559,13 +637,14 @@ module ncv_mem_stq
   // Outputs
   // ==========================================================================
 
+  assign mask_o = mask_q;
+
   always_comb begin
     for (int s = 0; s < StSlots; s++) begin
       info_o[s] = info_q[s];
-      mask_o[s] = mask_q[s];
       data_base_o[s] = data_base_q[s];
-      lim_o[s]       = (fault_q[s].valid && fault_q[s].elem < info_q[s].vl) ? fault_q[s].elem
-                                                                            : info_q[s].vl;
+      lim_o[s]       = (first_fault[s].valid && first_fault[s].elem < info_q[s].vl)
+                       ? first_fault[s].elem : info_q[s].vl;
     end
   end
 
@@ -631,6 +710,15 @@ module ncv_mem_stq
   a_data_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_used_q <= data_cnt_t'(StBeats))
   else $error("store data buffer overflow");
+
+  a_data_after_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_n_q <= hdr_n_q)
+  else $error("store data ahead of its header");
+
+  a_mask_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mask_tail_q - mask_head_q <= mask_ptr_t'(MaskSlots))
+  else $error("store mask slots over-allocated");
 
   a_job_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_push_ready)

@@ -19,12 +19,12 @@ module ncv_mem_wreng
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Store records
-    input  st_info_t [StSlots-1:0]              info_i,
-    input  logic     [StSlots-1:0][   Vlen-1:0] mask_i,
-    input  vl_t      [StSlots-1:0]              lim_i,
-    input  logic     [StSlots-1:0][StBeatW-1:0] data_base_i,
-    output logic     [StSlots-1:0]              w_busy_o,
-    output logic     [StSlots-1:0]              b_busy_o,
+    input  st_info_t [  StSlots-1:0]              info_i,
+    input  logic     [MaskSlots-1:0][   Vlen-1:0] mask_i,
+    input  vl_t      [  StSlots-1:0]              lim_i,
+    input  logic     [  StSlots-1:0][StBeatW-1:0] data_base_i,
+    output logic     [  StSlots-1:0]              w_busy_o,
+    output logic     [  StSlots-1:0]              b_busy_o,
 
     // Data buffer read
     output logic                         data_rd_en_o,
@@ -61,7 +61,6 @@ module ncv_mem_wreng
   localparam int unsigned IdW = $clog2(NumWriteIds);
   localparam int unsigned RegionW = PaddrW - 7;
   localparam int unsigned WqDepth = 4;
-  localparam int unsigned CntW = 5;
 
   typedef logic [StSlotW-1:0] slot_t;
 
@@ -93,6 +92,7 @@ module ncv_mem_wreng
   logic                     issue;
   logic                     w_done;
   logic        [   IdW-1:0] w_done_id;
+  slot_t                    w_done_slot;
   logic                     b_err;
   logic                     late;
   logic                     unexpected;
@@ -176,73 +176,24 @@ module ncv_mem_wreng
   assign aw_len_o   = aw_len_q;
 
   // ==========================================================================
-  // B tracking per store
+  // Bursts and responses per store
   // ==========================================================================
 
-  // Mirrors the pool's crediting: a B response completes the oldest write on
-  // its ID, and an expiry releases every write on the ID.
-  typedef struct packed {
-    logic           valid;
-    logic [IdW-1:0] id;
-    slot_t          slot;
-    logic [IdW-1:0] order;
-  } track_t;
-
-  track_t [NumWriteIds-1:0]           track_q;
-  track_t [NumWriteIds-1:0]           track_d;
-  logic   [NumWriteIds-1:0]           track_free;
-  logic   [        IdW-1:0]           track_pick;
-  logic   [          IdW:0]           same_id;
-  logic   [    StSlots-1:0][CntW-1:0] b_cnt_q;
-  logic   [    StSlots-1:0][CntW-1:0] b_dec;
-
-  always_comb begin
-    track_d = track_q;
-    b_dec   = '0;
-    for (int t = 0; t < NumWriteIds; t++) begin
-      if (track_q[t].valid && timeout && track_q[t].id == event_id) begin
-        track_d[t].valid       = 1'b0;
-        b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
-      end else if (track_q[t].valid && b_valid_i && track_q[t].id == IdW'(b_id_i)) begin
-        if (track_q[t].order == '0) begin
-          track_d[t].valid       = 1'b0;
-          b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
-        end else begin
-          track_d[t].order = track_q[t].order - IdW'(1);
-        end
-      end
-    end
-
-    track_free = '0;
-    same_id    = '0;
-    for (int t = 0; t < NumWriteIds; t++) begin
-      track_free[t] = !track_d[t].valid;
-      if (track_d[t].valid && track_d[t].id == id) begin
-        same_id = same_id + (IdW + 1)'(1);
-      end
-    end
-    track_pick = '0;
-    for (int t = NumWriteIds - 1; t >= 0; t--) begin
-      if (track_free[t]) begin
-        track_pick = IdW'(t);
-      end
-    end
-    if (issue) begin
-      track_d[track_pick] = '{valid: 1'b1, id: id, slot: job_i.slot, order: IdW'(same_id)};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_q <= '0;
-      b_cnt_q <= '0;
-    end else begin
-      track_q <= track_d;
-      for (int s = 0; s < StSlots; s++) begin
-        b_cnt_q[s] <= b_cnt_q[s] - b_dec[s] + CntW'(issue && job_i.slot == slot_t'(s));
-      end
-    end
-  end
+  ncv_mem_wr_track u_track (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (issue),
+      .issue_id_i   (id),
+      .issue_slot_i (job_i.slot),
+      .w_done_i     (w_done),
+      .w_done_slot_i(w_done_slot),
+      .b_valid_i    (b_valid_i),
+      .b_id_i       (IdW'(b_id_i)),
+      .timeout_i    (timeout),
+      .timeout_id_i (event_id),
+      .w_busy_o     (w_busy_o),
+      .b_busy_o     (b_busy_o)
+  );
 
   // ==========================================================================
   // W jobs
@@ -291,6 +242,7 @@ module ncv_mem_wreng
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutPtrW = $clog2(OutDepth);
 
+  logic       [   Vlen-1:0] w_mask;
   logic       [        1:0] wj_q;
   logic       [        5:0] d1;
   logic       [        5:0] d0;
@@ -310,6 +262,7 @@ module ncv_mem_wreng
   logic                     last_pos_valid_q;
 
   assign w_info      = info_i[wq_head.slot];
+  assign w_mask      = mask_i[w_info.mask_ptr[MaskSlotW-1:0]];
   assign d1          = 6'(wq_head.vbeat) + 6'(wj_q);
   assign d0          = d1 - 6'd1;
   assign group_beats = {1'b0, w_info.nregs, 1'b0};
@@ -343,7 +296,7 @@ module ncv_mem_wreng
     s_step = walk_step(s_pos, s_upper, w_info.eew, w_info.stride_low, w_info.stride_small);
     s_end = s_step.split || !s_step.stay || s_elem + vl_t'(1) == w_info.vl;
     s_active = s_elem >= vl_t'(w_info.vstart) && s_elem < lim_i[wq_head.slot]
-               && (!w_info.masked || mask_i[wq_head.slot][s_elem[ElemW-1:0]]);
+               && (!w_info.masked || w_mask[s_elem[ElemW-1:0]]);
     s_beat = StBeatW'((13'(s_elem) << w_info.eew) >> 5);
     s_lane = 2'(s_elem << w_info.eew >> 3);
   end
@@ -365,22 +318,10 @@ module ncv_mem_wreng
   end
 
   always_comb begin
-    act0 = need0 ? beat_active(
-      BeatIdxW'(d0),
-      w_info.eew,
-      vl_t'(w_info.vstart),
-      lim_i[wq_head.slot],
-      w_info.masked,
-      mask_i[wq_head.slot]
-    ) : '0;
-    act1 = need1 ? beat_active(
-      BeatIdxW'(d1),
-      w_info.eew,
-      vl_t'(w_info.vstart),
-      lim_i[wq_head.slot],
-      w_info.masked,
-      mask_i[wq_head.slot]
-    ) : '0;
+    act0 = need0 ? beat_active(BeatIdxW'(d0), w_info.eew, vl_t'(w_info.vstart), lim_i[wq_head.slot],
+                               w_info.masked, w_mask) : '0;
+    act1 = need1 ? beat_active(BeatIdxW'(d1), w_info.eew, vl_t'(w_info.vstart), lim_i[wq_head.slot],
+                               w_info.masked, w_mask) : '0;
     strb = BeatBytes'({act1, act0} >> (6'(BeatBytes) - 6'(w_info.base_offset)));
   end
 
@@ -481,6 +422,7 @@ module ncv_mem_wreng
   logic [1:0][BeatBits-1:0] word_data;
   logic [1:0][NumLanes-1:0] word_ce;
   logic [1:0][NumLanes-1:0] word_ue;
+  logic [1:0][NumLanes-1:0] word_new_ue;
 
   for (genvar r = 0; r < 2; r++) begin : gen_beat
     for (genvar w = 0; w < NumLanes; w++) begin : gen_word
@@ -496,8 +438,10 @@ module ncv_mem_wreng
           .poison_o       (poison)
       );
 
-      assign word_ce[r][w] = corrected;
-      assign word_ue[r][w] = uncorrectable || poison;
+      assign word_ce[r][w]     = corrected;
+      // Poison was counted where it was found, so RAS sees new errors only
+      assign word_ue[r][w]     = uncorrectable || poison;
+      assign word_new_ue[r][w] = uncorrectable;
     end
   end
 
@@ -601,6 +545,7 @@ module ncv_mem_wreng
   assign out_pop   = w_valid_o && w_ready_i;
   assign w_done    = out_pop && out_q[0].last;
   assign w_done_id = out_q[0].id;
+  assign w_done_slot = out_q[0].slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -640,52 +585,33 @@ module ncv_mem_wreng
     end
   end
 
-  // W bursts outstanding per store, from AW issue to the last W beat
-  logic [StSlots-1:0][CntW-1:0] w_cnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_cnt_q <= '0;
-    end else begin
-      for (int s = 0; s < StSlots; s++) begin
-        w_cnt_q[s] <= w_cnt_q[s] + CntW'(issue && job_i.slot == slot_t'(s))
-                      - CntW'(w_done && out_q[0].slot == slot_t'(s));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < StSlots; s++) begin
-      w_busy_o[s] = w_cnt_q[s] != '0;
-      b_busy_o[s] = b_cnt_q[s] != '0;
-    end
-  end
-
   // ==========================================================================
   // RAS
   // ==========================================================================
 
-  logic [NumLanes-1:0] ce0;
-  logic [NumLanes-1:0] ce1;
-  logic [NumLanes-1:0] ue0;
-  logic [NumLanes-1:0] ue1;
-  logic [         3:0] ce_count;
-  logic [         3:0] ue_count;
+  logic       [NumLanes-1:0] ce0;
+  logic       [NumLanes-1:0] ce1;
+  logic       [NumLanes-1:0] ue0;
+  logic       [NumLanes-1:0] ue1;
+  ras_count_t                ce_count;
+  ras_count_t                ue_count;
 
   always_comb begin
     ce0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] & f_q.lanes : '0;
-    ue0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ue[0] & f_q.lanes : '0;
+    ue0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_new_ue[0] & f_q.lanes : '0;
     ce1               = (f_valid_q && f_q.need1) ? word_ce[1] : '0;
-    ue1               = (f_valid_q && f_q.need1) ? word_ue[1] : '0;
-    ce_count          = 4'($countones({ce1, ce0}));
-    ue_count          = 4'($countones({ue1, ue0}));
+    ue1               = (f_valid_q && f_q.need1) ? word_new_ue[1] : '0;
+    ce_count          = ras_count_t'($countones({ce1, ce0}));
+    ue_count          = ras_count_t'($countones({ue1, ue0}));
 
+    // Uncorrectable words are logged, corrected ones go in the second class
     buf_event_o       = '0;
     buf_event_o.valid = ue_count != '0 || ce_count != '0;
     buf_event_o.cls   = ue_count != '0 ? RasStbUe : RasStbCe;
-    buf_event_o.count = 3'(ue_count != '0 ? ue_count : ce_count);
-    if (ue_count > 4'd7 || (ue_count == '0 && ce_count > 4'd7)) begin
-      buf_event_o.count = 3'd7;
+    buf_event_o.count = ue_count != '0 ? ue_count : ce_count;
+    if (ue_count != '0) begin
+      buf_event_o.second_cls   = RasStbCe;
+      buf_event_o.second_count = ce_count;
     end
     buf_event_o.loc = RasLocW'({f_q.pos, 2'd0});
     for (int w = NumLanes - 1; w >= 0; w--) begin
@@ -699,10 +625,12 @@ module ncv_mem_wreng
       end
     end
 
+    // One class at a time, because the pool holds an expiry back behind a
+    // B response and a quarantined ID is never busy
     bus_event_o       = '0;
     bus_event_o.valid = b_err || late || unexpected || timeout;
     bus_event_o.cls   = timeout ? RasWrTimeout : b_err ? RasWrErr : late ? RasLateRsp : RasUnexpRsp;
-    bus_event_o.count = 3'd1;
+    bus_event_o.count = ras_count_t'(1);
     bus_event_o.loc   = RasLocW'(event_id);
     bus_event_o.addr  = event_addr;
   end
@@ -738,10 +666,6 @@ module ncv_mem_wreng
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f_push |-> out_slot < (OutDepth + 1)'(OutDepth))
   else $error("W queue overflow");
-
-  a_track_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> track_free != '0)
-  else $error("more writes than the pool can hold");
 
   a_job_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,19 +33,9 @@ struct UnbuiltRow {
 };
 
 constexpr UnbuiltRow kUnbuilt[] = {
-    // FP reductions
-    {UnbuiltMatch::Name, "vfredusum"},
-    {UnbuiltMatch::Name, "vfredosum"},
-    {UnbuiltMatch::Name, "vfredmin"},
-    {UnbuiltMatch::Name, "vfredmax"},
-    {UnbuiltMatch::Name, "vfwredusum"},
-    {UnbuiltMatch::Name, "vfwredosum"},
-
     // Memory
-    {UnbuiltMatch::Strided, ""},
     {UnbuiltMatch::Indexed, ""},
     {UnbuiltMatch::Segment, ""},
-    {UnbuiltMatch::FaultOnlyFirst, ""},
 };
 
 inline bool unbuilt_row_matches(const UnbuiltRow &row, const Decoded &d) {

@@ -15,7 +15,9 @@ SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
            $(ROOT)/rtl/ncv_agu_ffs.sv \
            $(ROOT)/rtl/ncv_agu_tlb.sv \
            $(ROOT)/rtl/ncv_agu_miss.sv \
+           $(ROOT)/rtl/ncv_agu_mask.sv \
            $(ROOT)/rtl/ncv_agu_stride.sv \
+           $(ROOT)/rtl/ncv_agu_index.sv \
            $(ROOT)/rtl/ncv_agu.sv \
            ncv_agu_tb.sv
 

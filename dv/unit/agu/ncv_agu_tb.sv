@@ -25,8 +25,12 @@ module ncv_agu_tb
     input  logic        uop_masked_i,
     input  logic [63:0] uop_base_i,
     input  logic [63:0] uop_stride_i,
+    input  logic        uop_stride_x0_i,
     input  logic [ 5:0] uop_v0_preg_i,
     input  logic [47:0] uop_vd_preg_i,
+    input  logic [ 1:0] uop_index_eew_i,
+    input  logic [ 2:0] uop_index_emul_i,
+    input  logic [47:0] uop_index_preg_i,
 
     // VRF read port
     output logic         rd_valid_o,
@@ -86,6 +90,9 @@ module ncv_agu_tb
     output logic        req_last_o,
     output logic [ 8:0] req_elem_first_o,
     output logic        req_upper_o,
+    output logic [ 1:0] req_piece_o,
+    output logic [ 4:0] req_offset_o,
+    output logic        req_shared_o,
 
     // Load rows
     input  logic [6:0] rows_free_i,
@@ -112,24 +119,29 @@ module ncv_agu_tb
   // --------------------------------------------------------------------------
 
   always_comb begin
-    ruop              = '0;
-    ruop.rob_id       = uop_rob_id_i;
-    ruop.uop.fu       = uop_store_i ? FuStore : FuLoad;
-    ruop.uop.mem.mop  = mop_e'(uop_mop_i);
-    ruop.uop.mem.kind = unit_kind_e'(uop_kind_i);
-    ruop.uop.mem.nf   = uop_nf_i;
-    ruop.uop.vd.eew   = eew_e'(uop_eew_i);
-    ruop.uop.vd.emul  = uop_emul_i;
-    ruop.uop.sew      = eew_e'(uop_eew_i);
-    ruop.uop.vl       = uop_vl_i;
-    ruop.uop.vstart   = uop_vstart_i;
-    ruop.uop.masked   = uop_masked_i;
-    ruop.uop.vd_read  = 1'b1;
-    ruop.uop.scalar   = uop_base_i;
-    ruop.uop.scalar2  = uop_stride_i;
-    ruop.v0_preg      = uop_v0_preg_i;
-    ruop.vd_preg      = uop_vd_preg_i;
-    ruop.vd_old_preg  = uop_vd_preg_i;
+    ruop                   = '0;
+    ruop.rob_id            = uop_rob_id_i;
+    ruop.uop.fu            = uop_store_i ? FuStore : FuLoad;
+    ruop.uop.mem.mop       = mop_e'(uop_mop_i);
+    ruop.uop.mem.kind      = unit_kind_e'(uop_kind_i);
+    ruop.uop.mem.nf        = uop_nf_i;
+    ruop.uop.mem.stride_x0 = uop_stride_x0_i;
+    ruop.uop.vd.eew        = eew_e'(uop_eew_i);
+    ruop.uop.vd.emul       = uop_emul_i;
+    ruop.uop.sew           = eew_e'(uop_eew_i);
+    ruop.uop.vl            = uop_vl_i;
+    ruop.uop.vstart        = uop_vstart_i;
+    ruop.uop.masked        = uop_masked_i;
+    ruop.uop.vd_read       = 1'b1;
+    ruop.uop.scalar        = uop_base_i;
+    ruop.uop.scalar2       = uop_stride_i;
+    ruop.uop.vs2.valid     = 1'b1;
+    ruop.uop.vs2.eew       = eew_e'(uop_index_eew_i);
+    ruop.uop.vs2.emul      = uop_index_emul_i;
+    ruop.vs2_preg          = uop_index_preg_i;
+    ruop.v0_preg           = uop_v0_preg_i;
+    ruop.vd_preg           = uop_vd_preg_i;
+    ruop.vd_old_preg       = uop_vd_preg_i;
   end
 
   assign rd_preg_o       = rd_req.preg;
@@ -181,6 +193,9 @@ module ncv_agu_tb
   assign req_last_o         = xfer.req.last;
   assign req_elem_first_o   = xfer.req.elem_first;
   assign req_upper_o        = xfer.req.upper;
+  assign req_piece_o        = xfer.req.piece;
+  assign req_offset_o       = xfer.req.offset;
+  assign req_shared_o       = xfer.req.shared;
 
   assign lsu_rsp.rows_free  = rows_free_i;
   assign lsu_rsp.row_tail   = row_tail_i;

@@ -147,7 +147,11 @@ struct Burst {
   int vbeat = 0;
   int reg_offset = 0;
   int elem_first = 0;
-  bool upper = false;
+  int piece = 0;
+  int offset = 0;
+  bool shared = false;
+  int row = -1;
+  bool index_poison = false;
   bool skip = false;
   bool fault = false;
   unsigned cause = 0;
@@ -169,12 +173,17 @@ struct Instr {
   bool masked = false;
   uint64_t base = 0;
   int64_t stride = 0;
+  bool stride_x0 = false;
   int v0_preg = 0;
   std::array<uint8_t, 512> mask{};
   uint8_t poison = 0;
+  int index_eew = 0;
+  int index_emul = 0;
+  std::array<uint64_t, 512> index{};
+  uint64_t index_poison = 0;
+  std::array<int, 8> index_preg{};
 
   // Model results
-  bool supported = true;
   int first_beat = 0;
   int row_count = 0;
   std::vector<Burst> bursts;
@@ -194,7 +203,16 @@ struct Instr {
   int last_offset = -100000;
   long accept_cycle = -1;
   long first_req_cycle = -1;
+  int requests = 0;
 };
+
+// Bytes of one element, or of one segment of nf + 1 fields
+int seg_bytes(const Instr& in) {
+  const int fields = (in.kind == kKindWhole) ? 1 : in.nf + 1;
+  return fields << in.eew;
+}
+
+int seg_pieces(uint64_t addr, int size) { return int(((addr & 31) + uint64_t(size) - 1) >> 5) + 1; }
 
 bool elem_live(const Instr& in, int e) {
   if (e < in.vstart || e >= in.vl) return false;
@@ -219,21 +237,35 @@ void finish_burst(Instr& in, Burst& burst, bool live, bool poison, unsigned lowe
   in.bursts.push_back(burst);
 }
 
-// Strided access: every element at base + e * stride, an element that runs
-// into the next 32-byte block split in two pieces, and consecutive pieces in
-// one block sent as one single-beat request
+// Bytes of a run of size bytes at addr that fall in 32-byte block block
+uint32_t block_bytes(uint64_t addr, int size, uint64_t block) {
+  uint32_t bytes = 0;
+  for (int b = 0; b < size; b++) {
+    if (((addr + uint64_t(b)) >> 5) == block) bytes |= 1u << ((addr + uint64_t(b)) & 31);
+  }
+  return bytes;
+}
+
+// Strided access: every element (or segment) at base + e * stride, one
+// piece per 32-byte block it touches. Consecutive pieces in one block are
+// sent as one single-beat request when none of their bytes overlap. With
+// rs2 = x0 the V specification allows fewer accesses than elements, and
+// every run of pieces in one block is one request.
 void build_strided(Instr& in, const PageTable& table) {
-  const int eb = 1 << in.eew;
+  const int size = seg_bytes(in);
   struct Piece {
     uint64_t block;
     int elem;
-    bool upper;
+    int piece;
+    uint32_t bytes;
   };
   std::vector<Piece> pieces;
   for (int e = in.vstart; e < in.vl; e++) {
     uint64_t addr = in.base + uint64_t(in.stride) * uint64_t(e);
-    pieces.push_back({addr >> 5, e, false});
-    if ((addr & 31) + uint64_t(eb) > 32) pieces.push_back({(addr >> 5) + 1, e, true});
+    for (int part = 0; part < seg_pieces(addr, size); part++) {
+      const uint64_t block = (addr >> 5) + uint64_t(part);
+      pieces.push_back({block, e, part, block_bytes(addr, size, block)});
+    }
   }
   size_t k = 0;
   while (k < pieces.size()) {
@@ -242,11 +274,14 @@ void build_strided(Instr& in, const PageTable& table) {
     burst.beats = 1;
     burst.vbeat = int(in.bursts.size());
     burst.elem_first = pieces[k].elem;
-    burst.upper = pieces[k].upper;
+    burst.piece = pieces[k].piece;
     bool live = false;
     bool poison = false;
     unsigned lowest = 0;
-    while (k < pieces.size() && (pieces[k].block << 5) == burst.vaddr) {
+    uint32_t covered = 0;
+    while (k < pieces.size() && (pieces[k].block << 5) == burst.vaddr &&
+           (covered == 0 || in.stride_x0 || (covered & pieces[k].bytes) == 0)) {
+      covered |= pieces[k].bytes;
       int e = pieces[k].elem;
       if (elem_live(in, e)) {
         if (!live) lowest = unsigned(e);
@@ -261,17 +296,79 @@ void build_strided(Instr& in, const PageTable& table) {
   in.row_count = int(in.bursts.size());
 }
 
+bool is_indexed(int mop) { return mop == kMopIdxUnord || mop == kMopIdxOrd; }
+
+// Indexed access from the V specification: element e at base plus the
+// zero-extended index e, one request per element piece in element order.
+// A gather piece in the block of the last active piece before it reads
+// nothing and shares that piece's row. Every other active piece takes the
+// next row, a poisoned one included.
+void build_indexed(Instr& in, const PageTable& table) {
+  const int size = seg_bytes(in);
+  bool prev_valid = false;
+  uint64_t prev_block = 0;
+  int rows = 0;
+  int last_row = -1;
+  for (int e = in.vstart; e < in.vl; e++) {
+    const uint64_t addr = in.base + in.index[size_t(e)];
+    const bool live = elem_live(in, e);
+    const bool mask_poison = in.masked && ((in.poison >> (e / 64)) & 1);
+    const bool index_poison = (in.index_poison >> ((e << in.index_eew) >> 3)) & 1;
+    const bool poison = live && (mask_poison || index_poison);
+    const int pieces = seg_pieces(addr, size);
+    for (int part = 0; part < pieces; part++) {
+      Burst burst;
+      const uint64_t block = (addr >> 5) + uint64_t(part);
+      burst.vaddr = block << 5;
+      burst.beats = 1;
+      burst.vbeat = int(in.bursts.size());
+      burst.elem_first = e;
+      burst.piece = part;
+      burst.offset = part != 0 ? 0 : int(addr & 31);
+      burst.skip = !live;
+      burst.fault_elem = unsigned(e);
+      if (poison) {
+        burst.fault = true;
+        burst.cause = kCauseHwError;
+        burst.index_poison = !mask_poison;
+        burst.row = rows++;
+      } else if (live) {
+        burst.shared = !in.store && prev_valid && block == prev_block;
+        if (burst.shared) {
+          burst.row = last_row;
+        } else {
+          burst.cause = table.cause(burst.vaddr, in.store);
+          burst.fault = burst.cause != 0;
+          if (!burst.fault) burst.paddr = table.paddr(burst.vaddr) & ((1ull << 56) - 1);
+          burst.row = rows++;
+          last_row = burst.row;
+        }
+        prev_valid = true;
+        prev_block = block;
+      }
+      if (burst.fault && in.fault_index < 0) in.fault_index = int(in.bursts.size());
+      in.bursts.push_back(burst);
+    }
+  }
+  in.first_beat = 0;
+  in.row_count = rows;
+}
+
 void build_model(Instr& in, const PageTable& table) {
-  bool strided = in.mop == kMopStrided && in.nf == 0;
-  in.supported = ((in.mop == kMopUnit) && (in.kind == kKindWhole || in.nf == 0)) || strided;
+  bool strided = in.mop == kMopStrided;
+  bool indexed = is_indexed(in.mop);
   in.bursts.clear();
   in.fault_index = -1;
-  if (!in.supported) return;
   if (strided) {
     build_strided(in, table);
     return;
   }
-  const int eb = 1 << in.eew;
+  if (indexed) {
+    build_indexed(in, table);
+    return;
+  }
+  // Unit-stride forms are one byte run, a segment access included
+  const int eb = seg_bytes(in);
   const int off = int(in.base & 31);
   const int start = in.vstart * eb;
   const int end = in.vl * eb;
@@ -325,9 +422,12 @@ struct RdPending {
 
 struct Counters {
   long instrs = 0, loads = 0, stores = 0, masked = 0, skips = 0, poison = 0;
-  long page_faults = 0, access_faults = 0, unsupported = 0, mmu_requests = 0;
+  long page_faults = 0, access_faults = 0, mmu_requests = 0;
   long out_of_order = 0, flushes = 0, flush_cur = 0, remaps = 0, final_skips = 0;
-  long large_pages = 0, strided = 0, split_elems = 0;
+  long large_pages = 0, strided = 0, split_elems = 0, flushed_taken = 0, flushed_waiting = 0;
+  long indexed = 0, ordered = 0, shared = 0, index_poison = 0, index_split = 0, long_gathers = 0;
+  long segments[3] = {0, 0, 0}, three_pieces = 0, segment_ff = 0;
+  long overlap = 0, stride_x0 = 0;
 };
 
 class Bench {
@@ -365,6 +465,7 @@ class Bench {
   int drain_max_ = 2;
   bool directed_ = false;
   bool flush_tlb_ = false;
+  bool kill_all_ = false;
   bool held_ = false;
   bool trace_ = std::getenv("AGU_TRACE") != nullptr;
   std::array<uint64_t, 8> held_fields_{};
@@ -379,6 +480,7 @@ class Bench {
 
   Instr make_random();
   void make_strided(Instr& in);
+  void make_indexed(Instr& in);
   Instr make_bandwidth(uint64_t base);
   void reset();
   void step();
@@ -387,6 +489,9 @@ class Bench {
   Instr* open_instr();
   void apply_flush(bool all, unsigned id);
   bool directed_bandwidth();
+  bool directed_kill_waiting(bool header);
+  bool directed_gather_rate();
+  bool directed_overlap();
   bool random_phase();
 };
 
@@ -394,10 +499,12 @@ Instr Bench::make_random() {
   Instr in;
   in.id = next_id_;
   in.store = rand_pct(40);
-  int form = rand_range(0, 99);
+  int form = rand_range(0, 119);
   if (form < 16) {
     make_strided(in);
-  } else if (form < 72) {
+  } else if (form >= 100) {
+    make_indexed(in);
+  } else if (form < 72 || form >= 91) {
     in.eew = rand_range(0, 3);
     static const int kEmul[] = {0, 1, 2, 3, 5, 6, 7};
     in.emul = kEmul[rand_range(0, 6)];
@@ -423,15 +530,13 @@ Instr Bench::make_random() {
     int vl = rand_range(1, 512);
     in.vl = (vl + 7) / 8;
     in.vstart = rand_pct(80) ? 0 : rand_range(0, in.vl - 1);
-  } else {
-    static const int kMop[] = {kMopIdxUnord, kMopStrided, kMopIdxOrd, kMopUnit};
-    in.mop = kMop[rand_range(0, 3)];
-    in.nf = (in.mop == kMopUnit || in.mop == kMopStrided) ? rand_range(1, 7) : rand_range(0, 1);
-    in.eew = rand_range(0, 3);
-    in.vl = rand_range(1, kVlenBytes >> in.eew);
-    in.vstart = rand_range(0, in.vl - 1);
-    in.masked = rand_pct(30);
   }
+  // Segment forms keep EMUL x fields within eight registers
+  if (in.kind != kKindWhole && in.kind != kKindMask && rand_pct(25)) {
+    const int regs = (in.emul & 4) ? 1 : emul_regs(in.emul);
+    if (8 / regs >= 2) in.nf = rand_range(1, 8 / regs - 1);
+  }
+  if (is_indexed(in.mop)) return in;
   if (in.masked) {
     int density = rand_range(0, 4);
     for (auto& bit : in.mask) {
@@ -472,7 +577,10 @@ void Bench::make_strided(Instr& in) {
   in.masked = rand_pct(40);
   const int eb = 1 << in.eew;
   switch (rand_range(0, 6)) {
-    case 0: in.stride = 0; break;
+    case 0:
+      in.stride = 0;
+      in.stride_x0 = rand_pct(50);
+      break;
     case 1: in.stride = eb; break;
     case 2: in.stride = -eb; break;
     case 3: in.stride = rand_range(-40, 40); break;
@@ -480,6 +588,69 @@ void Bench::make_strided(Instr& in) {
     case 5: in.stride = rand_pct(50) ? 31 : -31; break;
     default: in.stride = (rand_pct(50) ? 1 : -1) * int64_t(rand_range(1000, 5000)); break;
   }
+}
+
+// Index EEW 8 to 64 against every SEW, with the data and index EMUL legal.
+// The index patterns give random gathers, runs of neighbours that share a
+// block, repeated addresses and elements on page and block edges.
+void Bench::make_indexed(Instr& in) {
+  in.mop = rand_pct(50) ? kMopIdxUnord : kMopIdxOrd;
+  in.eew = rand_range(0, 3);
+  in.index_eew = rand_range(0, 3);
+  int lmul = 0;
+  int index_lmul = 0;
+  do {
+    lmul = rand_range(-3, 3);
+    index_lmul = lmul + in.index_eew - in.eew;
+  } while (index_lmul < -3 || index_lmul > 3 || ((kVlenBytes << (lmul + 3)) >> 3) >> in.eew < 1);
+  in.emul = lmul >= 0 ? lmul : 8 + lmul;
+  in.index_emul = index_lmul >= 0 ? index_lmul : 8 + index_lmul;
+  const int vlmax = ((kVlenBytes << (lmul + 3)) >> 3) >> in.eew;
+  in.vl = rand_range(1, vlmax);
+  in.vstart = rand_pct(75) ? 0 : rand_range(0, in.vl - 1);
+  in.masked = rand_pct(40);
+  if (in.masked) {
+    int density = rand_range(0, 4);
+    for (auto& bit : in.mask) {
+      bit = density == 0 ? 0 : (density == 4 ? 1 : uint8_t(int(rng_() % 4) < density));
+    }
+    if (rand_pct(4)) in.poison = uint8_t(1u << rand_range(0, 7));
+  }
+  in.v0_preg = rand_range(0, 63);
+  std::vector<int> pregs;
+  while (pregs.size() < 8) {
+    int preg = rand_range(0, 63);
+    if (preg != in.v0_preg && std::find(pregs.begin(), pregs.end(), preg) == pregs.end())
+      pregs.push_back(preg);
+  }
+  std::copy(pregs.begin(), pregs.end(), in.index_preg.begin());
+
+  // Base and index span inside one mapped region
+  const uint64_t index_max = in.index_eew == 3 ? ~0ull : (1ull << (8 << in.index_eew)) - 1;
+  const uint64_t span = std::min<uint64_t>(index_max, 0x10000);
+  int region = rand_range(0, 9);
+  if (region < 5) {
+    in.base = kRegion4K + uint64_t(rand_range(0, kPages4K * 4096 - 0x10000 - 64));
+  } else if (region < 8) {
+    in.base = kRegion2M + uint64_t(rand_range(0, (2 << 20) - 0x10000 - 64));
+  } else {
+    in.base = kRegion1G + (uint64_t(rng_()) & 0x3ff00000ull) + uint64_t(rand_range(0, 255));
+  }
+  const int eb = 1 << in.eew;
+  const int pattern = rand_range(0, 4);
+  const uint64_t start = uint64_t(rand_range(0, int(span / 2)));
+  for (int e = 0; e < 512; e++) {
+    uint64_t value = 0;
+    switch (pattern) {
+      case 0: value = rng_() % (span + 1); break;
+      case 1: value = start + uint64_t(e * eb) + (rand_pct(10) ? uint64_t(rand_range(0, 40)) : 0); break;
+      case 2: value = start + uint64_t(rand_range(0, 3) * eb); break;
+      case 3: value = uint64_t(rand_range(1, 15)) * 4096 - uint64_t(rand_range(0, 2 * eb)); break;
+      default: value = start + 32 * uint64_t(rand_range(0, 8)) + uint64_t(rand_range(28, 31)); break;
+    }
+    in.index[size_t(e)] = value & index_max & (span | (span - 1));
+  }
+  if (rand_pct(5)) in.index_poison = 1ull << rand_range(0, ((in.vl << in.index_eew) - 1) >> 3);
 }
 
 Instr Bench::make_bandwidth(uint64_t base) {
@@ -527,15 +698,17 @@ void Bench::on_header() {
   in->first_row = dut_->hdr_first_row_o;
   char buf[256];
   int nregs = std::min(8, emul_regs(in->emul) * (in->nf + 1));
-  bool strided = in->supported && in->mop == kMopStrided;
-  int row_count = (in->supported && !strided) ? in->row_count : 0;
-  int first_beat = (in->supported && !strided) ? in->first_beat : 0;
-  bool small = in->stride >= -64 && in->stride < 64;
-  if (strided && (int(dut_->hdr_stride_low_o) != int(in->stride & 127) ||
+  bool strided = in->mop == kMopStrided || is_indexed(in->mop);
+  int row_count = strided ? 0 : in->row_count;
+  int first_beat = strided ? 0 : in->first_beat;
+  // Overlapping elements never share a request unless rs2 = x0
+  const bool apart = in->stride >= seg_bytes(*in) || in->stride <= -seg_bytes(*in);
+  bool small = in->stride >= -64 && in->stride < 64 && (apart || in->stride_x0);
+  if (in->mop == kMopStrided && strided && (int(dut_->hdr_stride_low_o) != int(in->stride & 127) ||
                   bool(dut_->hdr_stride_small_o) != small)) {
     fail("strided header stride fields");
   }
-  bool mask_used = in->masked && in->supported;
+  bool mask_used = in->masked;
   bool poisoned = mask_used && in->poison != 0;
   bool mask_ok = true;
   for (int word = 0; word < 16; word++) {
@@ -571,6 +744,13 @@ void Bench::on_request() {
     return;
   }
   if (in->first_req_cycle < 0) in->first_req_cycle = cycle_;
+  in->requests++;
+  if (trace_) {
+    std::printf("%ld: request elem %u.%d pa %llx fault %d skip %d shared %d offset %u\n", cycle_,
+                dut_->req_elem_first_o, int(dut_->req_piece_o), (unsigned long long)dut_->req_paddr_o,
+                int(dut_->req_fault_o), int(dut_->req_skip_o), int(dut_->req_shared_o),
+                dut_->req_offset_o);
+  }
   unsigned id = dut_->req_rob_id_o;
   bool last = dut_->req_last_o;
   bool fault = dut_->req_fault_o;
@@ -579,28 +759,25 @@ void Bench::on_request() {
   if (reg_offset & 0x800) reg_offset -= 0x1000;
   if (id != in->id || bool(dut_->req_store_o) != in->store) fail("request id or direction");
 
-  if (!in->supported) {
-    if (!fault || dut_->req_cause_o != kCauseIllegal || !last ||
-        int(dut_->req_fault_elem_o) != in->vstart)
-      fail("unsupported form must end with one illegal-instruction fault");
-    count_.unsupported++;
-  } else if (in->fault_sent || in->dut_fault) {
+  if (in->fault_sent || in->dut_fault) {
     if (!last || !skip || fault) fail("only a final skip may follow a fault");
     count_.final_skips++;
   } else {
     // Unit-stride bursts are named by their offset, strided ones by their
     // first element piece
-    bool strided = in->mop == kMopStrided;
-    int key = strided ? 2 * int(dut_->req_elem_first_o) + int(dut_->req_upper_o) : reg_offset;
+    const bool indexed = is_indexed(in->mop);
+    bool strided = in->mop == kMopStrided || indexed;
+    int key = strided ? 4 * int(dut_->req_elem_first_o) + int(dut_->req_piece_o) : reg_offset;
+    if (strided && bool(dut_->req_upper_o) != (dut_->req_piece_o != 0)) fail("upper and piece disagree");
     int index = -1;
     for (size_t k = 0; k < in->bursts.size(); k++) {
       const Burst& burst = in->bursts[k];
-      int burst_key = strided ? 2 * burst.elem_first + int(burst.upper) : burst.reg_offset;
+      int burst_key = strided ? 4 * burst.elem_first + burst.piece : burst.reg_offset;
       if (burst_key == key) index = int(k);
     }
     if (index < 0) {
       std::snprintf(buf, sizeof buf, "request at offset %d element %u.%d matches no burst",
-                    reg_offset, dut_->req_elem_first_o, int(dut_->req_upper_o));
+                    reg_offset, dut_->req_elem_first_o, int(dut_->req_piece_o));
       fail(buf);
       return;
     }
@@ -608,14 +785,27 @@ void Bench::on_request() {
     if (burst.seen) fail("burst sent twice");
     burst.seen = true;
     if (strided && reg_offset != 0) fail("strided request with a register offset");
-    if (strided && burst.upper) count_.split_elems++;
+    if (strided && burst.piece != 0) (indexed ? count_.index_split : count_.split_elems)++;
+    if (burst.piece == 2) count_.three_pieces++;
     int order = strided ? index : reg_offset;
     if (order < in->last_offset) count_.out_of_order++;
+    if (in->mop == kMopIdxOrd && order < in->last_offset) fail("ordered piece sent after a higher one");
+    if (bool(dut_->req_shared_o) != burst.shared || (indexed && int(dut_->req_offset_o) != burst.offset)) {
+      std::snprintf(buf, sizeof buf, "piece %d: shared %d/%d offset %u/%d", index,
+                    int(dut_->req_shared_o), int(burst.shared), dut_->req_offset_o, burst.offset);
+      fail(buf);
+    }
+    if (burst.shared) count_.shared++;
     in->last_offset = std::max(in->last_offset, order);
     bool final_burst = index == int(in->bursts.size()) - 1;
     int expect_row = int((in->first_row + burst.vbeat - in->first_beat) % kRows);
+    bool row_checked = !in->store;
+    if (indexed) {
+      expect_row = (in->first_row + burst.row) % kRows;
+      row_checked = !in->store && burst.row >= 0;
+    }
     if (int(dut_->req_beats_m1_o) != burst.beats - 1 ||
-        (!in->store && int(dut_->req_row_o) != expect_row) || last != final_burst) {
+        (row_checked && int(dut_->req_row_o) != expect_row) || last != final_burst) {
       std::snprintf(buf, sizeof buf, "burst %d shape: beats %u/%d row %u/%d last %d", index,
                     dut_->req_beats_m1_o + 1, burst.beats, dut_->req_row_o, expect_row, int(last));
       fail(buf);
@@ -635,6 +825,7 @@ void Bench::on_request() {
         }
         if (index == in->fault_index) in->fault_sent = true;
         if (burst.cause == kCauseHwError) count_.poison++;
+        if (burst.index_poison) count_.index_poison++;
         if (burst.cause == kCauseLoadPage || burst.cause == kCauseStorePage) count_.page_faults++;
         if (burst.cause == kCauseLoadAccess || burst.cause == kCauseStoreAccess) count_.access_faults++;
       } else if (burst.skip) {
@@ -654,15 +845,17 @@ void Bench::on_request() {
   }
 
   if (last) {
-    if (in->supported && !in->relaxed) {
+    if (!in->relaxed) {
       int limit = in->fault_index >= 0 ? in->fault_index : int(in->bursts.size());
       for (int k = 0; k < limit; k++) {
         if (!in->bursts[size_t(k)].seen) fail("instruction ended with a burst below the fault unsent");
       }
       if (in->fault_index >= 0 && !in->fault_sent) fail("instruction ended without its fault");
     }
-    int rows = (in->store || !in->supported) ? 0 : in->row_count;
-    if (in->allocated != rows) {
+    int rows = in->store ? 0 : in->row_count;
+    // Indexed pieces past a fault take no row
+    bool fewer = is_indexed(in->mop) && (in->fault_index >= 0 || in->dut_fault);
+    if (fewer ? in->allocated > rows : in->allocated != rows) {
       std::snprintf(buf, sizeof buf, "rows allocated %d, header promised %d", in->allocated, rows);
       fail(buf);
     }
@@ -670,7 +863,17 @@ void Bench::on_request() {
     count_.instrs++;
     (in->store ? count_.stores : count_.loads)++;
     if (in->masked) count_.masked++;
-    if (in->supported && in->mop == kMopStrided) count_.strided++;
+    if (in->mop == kMopStrided) count_.strided++;
+    if (in->mop == kMopStrided && in->stride_x0) count_.stride_x0++;
+    if (in->mop == kMopStrided && !in->stride_x0 && in->stride < seg_bytes(*in) &&
+        in->stride > -seg_bytes(*in) && in->vl - in->vstart > 1)
+      count_.overlap++;
+    if (is_indexed(in->mop)) (in->mop == kMopIdxOrd ? count_.ordered : count_.indexed)++;
+    if (is_indexed(in->mop) && !in->store && in->allocated > kRows) count_.long_gathers++;
+    if (in->nf != 0 && in->kind != kKindWhole) {
+      count_.segments[in->mop == kMopUnit ? 0 : (in->mop == kMopStrided ? 1 : 2)]++;
+      if (in->kind == kKindFaultFirst) count_.segment_ff++;
+    }
   }
 }
 
@@ -710,8 +913,14 @@ void Bench::step() {
     dut.uop_masked_i = in.masked;
     dut.uop_base_i = in.base;
     dut.uop_stride_i = uint64_t(in.stride);
+    dut.uop_stride_x0_i = in.stride_x0;
     dut.uop_v0_preg_i = unsigned(in.v0_preg);
     dut.uop_vd_preg_i = 0x123456789abull;
+    dut.uop_index_eew_i = unsigned(in.index_eew);
+    dut.uop_index_emul_i = unsigned(in.index_emul);
+    uint64_t index_pregs = 0;
+    for (int k = 0; k < 8; k++) index_pregs |= uint64_t(in.index_preg[size_t(k)]) << (6 * k);
+    dut.uop_index_preg_i = index_pregs;
   }
 
   // VRF read responses, two cycles after the grant
@@ -781,7 +990,13 @@ void Bench::step() {
   bool flush = false;
   bool flush_all = false;
   unsigned flush_id = 0;
-  if (!directed_ && int(rng_() % 1000) < flush_per_mille_) {
+  if (kill_all_) {
+    flush = true;
+    flush_all = true;
+    dut.flush_valid_i = 1;
+    dut.flush_all_i = 1;
+    kill_all_ = false;
+  } else if (!directed_ && int(rng_() % 1000) < flush_per_mille_) {
     Instr* cur = open_instr();
     flush = true;
     flush_all = rand_pct(40) || !cur;
@@ -793,6 +1008,14 @@ void Bench::step() {
 
   dut.clk_i = 0;
   dut.eval();
+
+  // The memory engines take and drop a transfer of a flushed instruction
+  unsigned xfer_id = dut.lsu_is_insn_o ? dut.hdr_rob_id_o : dut.req_rob_id_o;
+  bool xfer_flushed = dut.lsu_valid_o && flush && flush_hits(flush_all, flush_id, xfer_id);
+  if (xfer_flushed && !dut.lsu_ready_i) {
+    dut.lsu_ready_i = 1;
+    dut.eval();
+  }
 
   if (trace_) {
     std::printf("%ld: uop %d/%d id %u | lsu %d/%d insn %d hid %u rid %u off %d last %d | flush %d %d %u\n",
@@ -818,6 +1041,13 @@ void Bench::step() {
                     cycle_, in.id, int(in.store), (unsigned long long)in.base, in.eew, in.vl,
                     in.vstart, int(in.masked), in.bursts.size(), in.fault_index);
       }
+      if (trace_ && is_indexed(in.mop)) {
+        for (const auto& burst : in.bursts) {
+          std::printf("  piece %d.%d va %llx skip %d shared %d fault %d\n", burst.elem_first,
+                      burst.piece, (unsigned long long)burst.vaddr, int(burst.skip),
+                      int(burst.shared), int(burst.fault));
+        }
+      }
       live_.push_back(in);
       while (live_.size() > 8 && (live_.front().done || live_.front().flushed)) live_.pop_front();
     }
@@ -829,8 +1059,35 @@ void Bench::step() {
     if (cur && (cur->done || cur->flushed)) cur = nullptr;
     RdPending pending{cycle_ + 2, {}, 0};
     bool matches = cur && cur->masked && int(dut.rd_preg_o) == cur->v0_preg;
+    int index_reg = -1;
+    if (cur && is_indexed(cur->mop) && !matches) {
+      for (int k = 0; k < 8; k++) {
+        if (cur->index_preg[size_t(k)] == int(dut.rd_preg_o)) index_reg = k;
+      }
+    }
     // A read granted in a flush cycle may belong to the purged instruction
-    if (!matches && !flush) fail("VRF read of a register other than v0 of the current instruction");
+    if (!matches && index_reg < 0 && !flush) {
+      fail("VRF read of a register other than v0 or the index group of the current instruction");
+    }
+    if (trace_) {
+      std::printf("%ld: vrf read preg %u beat %u mask %d index register %d\n", cycle_,
+                  dut.rd_preg_o, dut.rd_beat_o, int(matches), index_reg);
+    }
+    if (index_reg >= 0) {
+      // Group byte b holds byte b mod 2^eew of index b >> eew
+      const int beat = 2 * index_reg + int(dut.rd_beat_o);
+      const int width = 1 << cur->index_eew;
+      for (int w = 0; w < 8; w++) {
+        uint32_t word = 0;
+        for (int byte = 0; byte < 4; byte++) {
+          const int b = beat * 32 + w * 4 + byte;
+          const int elem = b >> cur->index_eew;
+          if (elem < 512) word |= uint32_t((cur->index[size_t(elem)] >> (8 * (b % width))) & 0xff) << (8 * byte);
+        }
+        pending.data[size_t(w)] = word;
+      }
+      pending.poison = unsigned((cur->index_poison >> (4 * beat)) & 0xf);
+    }
     if (matches) {
       int beat = dut.rd_beat_o;
       for (int w = 0; w < 8; w++) {
@@ -885,7 +1142,10 @@ void Bench::step() {
               dut.req_cause_o,
               uint64_t(dut.req_last_o) << 2 | uint64_t(dut.req_fault_o) << 1 | dut.req_skip_o};
   }
-  if (held_ && !flush) {
+  // A transfer left waiting in a cycle without a flush must still be
+  // offered, unchanged, in the next cycle, flush or not
+  if (held_) {
+    if (xfer_flushed) count_.flushed_waiting++;
     if (!dut.lsu_valid_o) {
       fail("channel transfer withdrawn");
     } else if (fields != held_fields_) {
@@ -896,12 +1156,14 @@ void Bench::step() {
       }
     }
   }
-  held_ = dut.lsu_valid_o && !dut.lsu_ready_i;
+  held_ = dut.lsu_valid_o && !dut.lsu_ready_i && !flush;
   held_fields_ = fields;
 
   if (dut.lsu_valid_o && dut.lsu_ready_i) {
     idle_cycles_ = 0;
-    if (dut.lsu_is_insn_o) {
+    if (xfer_flushed) {
+      count_.flushed_taken++;
+    } else if (dut.lsu_is_insn_o) {
       on_header();
     } else {
       on_request();
@@ -911,7 +1173,7 @@ void Bench::step() {
   if (dut.row_alloc_valid_o) {
     Instr* cur = nullptr;
     for (auto& in : live_) {
-      if (in.accepted && !in.flushed && in.header_seen && !in.store && in.supported) cur = &in;
+      if (in.accepted && !in.flushed && in.header_seen && !in.store) cur = &in;
     }
     long count = long(dut.row_alloc_count_o);
     if (count < 1 || count > kBurstBeats || count > kRows - (tail_ - head_)) {
@@ -931,10 +1193,12 @@ void Bench::step() {
   dut.clk_i = 0;
   cycle_++;
 
-  // The memory engine frees rows of finished loads at its own pace
+  // The memory engine frees rows of finished loads at its own pace, and the
+  // rows of a strided or indexed load as its read-out passes them
   long done_rows = tail_;
   for (const auto& in : live_) {
-    if (in.accepted && !in.done && !in.flushed && in.first_row_abs >= 0)
+    bool streamed = in.mop != kMopUnit && in.nf == 0;
+    if (in.accepted && !in.done && !in.flushed && in.first_row_abs >= 0 && !streamed)
       done_rows = std::min(done_rows, in.first_row_abs);
   }
   head_ = std::min(done_rows, head_ + rand_range(0, drain_max_));
@@ -982,6 +1246,165 @@ bool Bench::directed_bandwidth() {
   return errors_ == 0;
 }
 
+// A kill-all while a load's header or burst waits on a stalled channel. The
+// transfer must stay offered in the kill cycle, where the memory engines
+// take and drop it, and the next load must run normally.
+bool Bench::directed_kill_waiting(bool header) {
+  directed_ = true;
+  mmu_ready_pct_ = 100;
+  gnt_pct_ = 100;
+  mmu_max_latency_ = 5;
+  drain_max_ = 64;
+  const long before = count_.flushed_waiting;
+  chan_ready_pct_ = header ? 0 : 100;
+  stream_.push_back(make_bandwidth(kRegion2M + 0x1000));
+  next_id_ = (next_id_ + 1) & 0x3f;
+  int waited = 0;
+  for (int k = 0; k < 200 && waited < 3; k++) {
+    step();
+    Instr* cur = open_instr();
+    if (!header && cur && cur->header_seen) chan_ready_pct_ = 0;
+    if (held_ && bool(dut_->lsu_is_insn_o) == header) waited++;
+  }
+  if (waited < 3) fail("directed kill: no transfer waiting on the channel");
+  kill_all_ = true;
+  step();
+  if (count_.flushed_waiting == before) fail("directed kill: kill-all missed the waiting transfer");
+
+  chan_ready_pct_ = 100;
+  stream_.push_back(make_bandwidth(kRegion2M + 0x2000));
+  next_id_ = (next_id_ + 1) & 0x3f;
+  const long instrs = count_.instrs;
+  for (int k = 0; k < 200 && count_.instrs == instrs; k++) step();
+  if (count_.instrs == instrs) fail("directed kill: the next load did not finish");
+  directed_ = false;
+  chan_ready_pct_ = 85;
+  mmu_ready_pct_ = 70;
+  gnt_pct_ = 70;
+  mmu_max_latency_ = 20;
+  drain_max_ = 2;
+  std::printf("kill-all with a waiting %s: %s\n", header ? "header" : "burst",
+              errors_ ? "FAIL" : "held and dropped");
+  return errors_ == 0;
+}
+
+// Back-to-back vluxei64 at SEW 64 and LMUL 8 with indices uniform over
+// 1 MiB of one warm 2 MiB page: the address unit must send one element per
+// cycle, so every instruction of 64 elements takes about 64 cycles
+bool Bench::directed_gather_rate() {
+  directed_ = true;
+  chan_ready_pct_ = 100;
+  mmu_ready_pct_ = 100;
+  gnt_pct_ = 100;
+  mmu_max_latency_ = 5;
+  drain_max_ = 64;
+  constexpr int kCount = 16;
+  const long instrs = count_.instrs;
+  for (int k = 0; k < kCount; k++) {
+    Instr in;
+    in.id = next_id_;
+    in.mop = kMopIdxUnord;
+    in.eew = 3;
+    in.emul = 3;
+    in.index_eew = 3;
+    in.index_emul = 3;
+    in.vl = 64;
+    in.base = kRegion2M;
+    for (int e = 0; e < 64; e++) in.index[size_t(e)] = (rng_() % (1u << 17)) * 8;
+    for (int r = 0; r < 8; r++) in.index_preg[size_t(r)] = 8 + r;
+    in.v0_preg = 0;
+    stream_.push_back(in);
+    next_id_ = (next_id_ + 1) & 0x3f;
+  }
+  long start = cycle_;
+  while ((!stream_.empty() || open_instr()) && idle_cycles_ < 2000) step();
+  const double rate = double(64 * kCount) / double(cycle_ - start);
+  std::printf("gather: %.3f elements per cycle over %d vluxei64 of 64 elements\n", rate, kCount);
+  if (count_.instrs - instrs != kCount) fail("gather rate: not every gather finished");
+  if (rate < 0.9) fail("gather rate below 0.9 elements per cycle");
+  directed_ = false;
+  chan_ready_pct_ = 85;
+  mmu_ready_pct_ = 70;
+  gnt_pct_ = 70;
+  mmu_max_latency_ = 20;
+  drain_max_ = 2;
+  return errors_ == 0;
+}
+
+// Strided loads and stores whose elements overlap. Without rs2 = x0 every
+// element piece must reach memory as a request of its own, so the count is
+// taken from the addresses alone. With rs2 = x0 and a zero stride the
+// elements of one block may go as one request.
+bool Bench::directed_overlap() {
+  directed_ = true;
+  chan_ready_pct_ = 100;
+  mmu_ready_pct_ = 100;
+  gnt_pct_ = 100;
+  mmu_max_latency_ = 5;
+  drain_max_ = 64;
+  struct Case {
+    int eew;
+    int nf;
+    int vl;
+    int64_t stride;
+    bool x0;
+    uint64_t offset;
+  };
+  static const Case kCases[] = {
+      {3, 0, 8, 0, false, 0x40},  {3, 0, 8, 0, true, 0x40},     {2, 0, 16, 2, false, 0x3c},
+      {3, 0, 12, -3, false, 0x100}, {0, 0, 40, 0, false, 0x21}, {1, 2, 10, 4, false, 0x1b}};
+  int checked = 0;
+  for (const bool store : {false, true}) {
+    for (const Case& item : kCases) {
+      Instr in;
+      in.id = next_id_;
+      in.store = store;
+      in.mop = kMopStrided;
+      in.eew = item.eew;
+      in.nf = item.nf;
+      in.vl = item.vl;
+      in.base = kRegion2M + item.offset;
+      in.stride = item.stride;
+      in.stride_x0 = item.x0;
+      const int size = seg_bytes(in);
+      int expect = 0;
+      for (int e = 0; e < in.vl; e++) {
+        expect += seg_pieces(in.base + uint64_t(in.stride) * uint64_t(e), size);
+      }
+      if (item.x0) expect = 1;
+      stream_.push_back(in);
+      next_id_ = (next_id_ + 1) & 0x3f;
+      const long instrs = count_.instrs;
+      for (int k = 0; k < 500 && count_.instrs == instrs; k++) step();
+      const Instr* done = nullptr;
+      for (const auto& item_in : live_) {
+        if (item_in.id == in.id && item_in.done) done = &item_in;
+      }
+      char buf[200];
+      if (!done) {
+        std::snprintf(buf, sizeof buf, "overlap: %s stride %lld did not finish",
+                      store ? "store" : "load", (long long)in.stride);
+        fail(buf);
+      } else if (done->requests != expect) {
+        std::snprintf(buf, sizeof buf, "overlap: %s eew %d stride %lld%s sent %d requests, want %d",
+                      store ? "store" : "load", in.eew, (long long)in.stride,
+                      item.x0 ? " (x0)" : "", done->requests, expect);
+        fail(buf);
+      }
+      checked++;
+    }
+  }
+  std::printf("overlapping strides: %d loads and stores, %s\n", checked,
+              errors_ ? "FAIL" : "one request per element piece, one per block with x0");
+  directed_ = false;
+  chan_ready_pct_ = 85;
+  mmu_ready_pct_ = 70;
+  gnt_pct_ = 70;
+  mmu_max_latency_ = 20;
+  drain_max_ = 2;
+  return errors_ == 0;
+}
+
 bool Bench::random_phase() {
   table_.randomize(rng_, false);
   flush_tlb_ = true;
@@ -1002,16 +1425,25 @@ bool Bench::random_phase() {
 int Bench::run() {
   reset();
   directed_bandwidth();
+  directed_kill_waiting(true);
+  directed_kill_waiting(false);
+  directed_gather_rate();
+  directed_overlap();
   random_phase();
 
   std::printf(
-      "instrs %ld (loads %ld stores %ld masked %ld unsupported %ld) skips %ld final skips %ld\n"
+      "instrs %ld (loads %ld stores %ld masked %ld) skips %ld final skips %ld\n"
       "faults: poison %ld page %ld access %ld; mmu requests %ld, out of order %ld, large pages %ld\n"
-      "flushes %ld (current %ld), remaps %ld, strided %ld (split elements %ld)\n",
-      count_.instrs, count_.loads, count_.stores, count_.masked, count_.unsupported, count_.skips,
+      "flushes %ld (current %ld), remaps %ld, strided %ld (split elements %ld)\n"
+      "indexed %ld, ordered %ld, shared pieces %ld, poisoned indices %ld, split %ld, long %ld\n"
+      "segments: unit %ld strided %ld indexed %ld ff %ld, third-block pieces %ld\n",
+      count_.instrs, count_.loads, count_.stores, count_.masked, count_.skips,
       count_.final_skips, count_.poison, count_.page_faults, count_.access_faults,
       count_.mmu_requests, count_.out_of_order, count_.large_pages, count_.flushes,
-      count_.flush_cur, count_.remaps, count_.strided, count_.split_elems);
+      count_.flush_cur, count_.remaps, count_.strided, count_.split_elems, count_.indexed,
+      count_.ordered, count_.shared, count_.index_poison, count_.index_split, count_.long_gathers,
+      count_.segments[0], count_.segments[1], count_.segments[2], count_.segment_ff,
+      count_.three_pieces);
 
   // A run that never reached a case has not tested it
   const std::pair<const char*, long> needed[] = {
@@ -1020,8 +1452,17 @@ int Bench::run() {
       {"poison faults", count_.poison}, {"page faults", count_.page_faults},
       {"access faults", count_.access_faults}, {"out-of-order bursts", count_.out_of_order},
       {"flushes of a live instruction", count_.flush_cur}, {"remaps", count_.remaps},
-      {"unsupported forms", count_.unsupported}, {"final skips", count_.final_skips},
-      {"strided instructions", count_.strided}, {"split strided elements", count_.split_elems}};
+      {"unit-stride segments", count_.segments[0]}, {"strided segments", count_.segments[1]},
+      {"indexed segments", count_.segments[2]}, {"segment fault-only-first", count_.segment_ff},
+      {"pieces in a third block", count_.three_pieces}, {"final skips", count_.final_skips},
+      {"strided instructions", count_.strided}, {"split strided elements", count_.split_elems},
+      {"flushed transfers taken", count_.flushed_taken},
+      {"unordered indexed instructions", count_.indexed}, {"ordered indexed instructions", count_.ordered},
+      {"shared gather pieces", count_.shared}, {"poisoned indices", count_.index_poison},
+      {"split indexed elements", count_.index_split},
+      {"gathers of more than 64 rows", count_.long_gathers},
+      {"flushes of a waiting transfer", count_.flushed_waiting},
+      {"overlapping strided elements", count_.overlap}, {"strided with rs2 = x0", count_.stride_x0}};
   for (const auto& item : needed) {
     if (item.second == 0) fail(std::string("case never reached: ") + item.first);
   }

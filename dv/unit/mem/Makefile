@@ -26,10 +26,13 @@ MEM_SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
                $(ROOT)/rtl/ncv_mem_rd_ids.sv \
                $(ROOT)/rtl/ncv_mem_wr_ids.sv \
                $(ROOT)/rtl/ncv_mem_rdeng.sv \
+               $(ROOT)/rtl/ncv_mem_ldindex.sv \
                $(ROOT)/rtl/ncv_mem_ldgather.sv \
                $(ROOT)/rtl/ncv_mem_ldwb.sv \
+               $(ROOT)/rtl/ncv_mem_ldold.sv \
                $(ROOT)/rtl/ncv_mem_readout.sv \
                $(ROOT)/rtl/ncv_mem_stq.sv \
+               $(ROOT)/rtl/ncv_mem_wr_track.sv \
                $(ROOT)/rtl/ncv_mem_wreng.sv \
                $(ROOT)/rtl/ncv_mem.sv \
                ncv_mem_tb.sv

@@ -114,11 +114,14 @@ module ncv_mem_tb;
     longint unsigned base;
     bit              strided;
     longint          stride;
+    bit              indexed;
+    int unsigned     index       [Vlen];
     int unsigned     vd_preg[MaxGroup];
     int unsigned     vd_old_preg[MaxGroup];
     int              fault_burst;
     exc_cause_e      fault_cause;
     int              fault_elem;
+    int              poison_word;
     bit [7:0]        data[GroupBytes];
     int unsigned     written[MaxGroupBeats];
     bit              status_seen;
@@ -157,6 +160,7 @@ module ncv_mem_tb;
   // Address of byte j of element e
   function automatic longint unsigned elem_addr(int id, int e, int j);
     longint step;
+    if (insns[id].indexed) return insns[id].base + longint'(insns[id].index[e]) + longint'(j);
     step = insns[id].strided ? insns[id].stride : longint'(1 << insns[id].eew);
     return insns[id].base + longint'(e) * step + longint'(j);
   endfunction
@@ -242,14 +246,32 @@ module ncv_mem_tb;
     end
   endfunction
 
-  // Committed store elements below the fault go to the reference memory
+  // Lowest active element with a byte in the poisoned data word, or -1
+  function automatic int poison_elem(int id);
+    int eb;
+    eb = 1 << insns[id].eew;
+    if (insns[id].poison_word < 0) return -1;
+    for (int e = 0; e < int'(insns[id].vl); e++) begin
+      if (elem_active(id, e) && (e + 1) * eb > 8 * insns[id].poison_word
+          && e * eb < 8 * insns[id].poison_word + 8) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Committed store elements below the fault or the poisoned element go to
+  // the reference memory
   function automatic void commit_store(int id);
     int eb;
     int f;
+    int p;
     int lim;
     eb  = 1 << insns[id].eew;
     f   = insns[id].fault_burst >= 0 ? insns[id].fault_elem : -1;
+    p   = poison_elem(id);
     lim = (f >= 0) ? f : int'(insns[id].vl);
+    if (p >= 0 && p < lim) lim = p;
     for (int e = 0; e < lim; e++) begin
       if (elem_active(id, e)) begin
         for (int b = 0; b < eb; b++) begin
@@ -318,12 +340,16 @@ module ncv_mem_tb;
     end
   end
 
-  // RAS events by class
-  int unsigned ras_count[NumRasClasses];
+  // RAS events by class, and the events the tests expect
+  int unsigned ras_count [NumRasClasses];
+  int unsigned ras_expect[NumRasClasses];
 
   always @(posedge clk) begin
     for (int p = 0; p < NumRasMemPorts; p++) begin
-      if (rst_n && ras_event[p].valid) ras_count[int'(ras_event[p].cls)] += 32'(ras_event[p].count);
+      if (rst_n && ras_event[p].valid) begin
+        ras_count[int'(ras_event[p].cls)] += 32'(ras_event[p].count);
+        ras_count[int'(ras_event[p].second_cls)] += 32'(ras_event[p].second_count);
+      end
     end
   end
 
@@ -712,6 +738,172 @@ module ncv_mem_tb;
     if (insns[id].fault_burst >= count) insns[id].fault_burst = -1;
   endtask
 
+  typedef struct {
+    int              elem;
+    bit              upper;
+    longint unsigned block;
+    int              offset;
+    bit              live;
+    bit              shared;
+    bit              fault;
+    int              row;
+    int              wait_count;
+  } gather_piece_t;
+
+  // Gather from the channel contract: element e at base + index[e], one
+  // request per piece in element order. A piece in the block of the last
+  // live piece shares that piece's row and sends no read. With reorder set,
+  // some reading pieces are held back behind up to three later pieces, as a
+  // TLB miss of an unordered access would be, with their rows taken when
+  // generated. The first live piece from fault_piece on faults, after every
+  // lower held piece has gone, and the walk ends behind it with a skip
+  // carrying last.
+  task automatic issue_gather(int id, bit reorder, int fault_piece);
+    lsu_insn_t       hdr;
+    lsu_req_t        req;
+    gather_piece_t   pieces     [$];
+    gather_piece_t   held       [$];
+    gather_piece_t   piece;
+    int              eb;
+    int              parts;
+    int              last_row;
+    bit              last_valid;
+    bit              faulted;
+    longint unsigned addr;
+    longint unsigned last_block;
+
+    eb         = 1 << insns[id].eew;
+    last_valid = 1'b0;
+    for (int e = int'(insns[id].vstart); e < int'(insns[id].vl); e++) begin
+      addr  = elem_addr(id, e, 0);
+      parts = (int'(addr % 32) + eb > 32) ? 2 : 1;
+      for (int p = 0; p < parts; p++) begin
+        piece            = '{default: 0};
+        piece.elem       = e;
+        piece.upper      = p != 0;
+        piece.block      = (addr >> 5) + longint'(p);
+        piece.offset     = (p == 0) ? int'(addr % 32) : 0;
+        piece.live       = elem_active(id, e);
+        piece.shared     = piece.live && last_valid && piece.block == last_block;
+        piece.wait_count = (reorder && piece.live && !piece.shared && $urandom_range(3) == 0)
+                           ? $urandom_range(3, 1) : 0;
+        if (piece.live) begin
+          last_block = piece.block;
+          last_valid = 1'b1;
+        end
+        pieces.push_back(piece);
+      end
+    end
+
+    hdr             = '0;
+    hdr.rob_id      = rob_id_t'(id);
+    hdr.mop         = reorder ? MopIdxUnord : MopIdxOrd;
+    hdr.kind        = UnitNormal;
+    hdr.eew         = eew_e'(insns[id].eew);
+    hdr.vl          = vl_t'(insns[id].vl);
+    hdr.vstart      = elem_idx_t'(insns[id].vstart);
+    hdr.masked      = insns[id].masked;
+    hdr.vta         = insns[id].vta;
+    hdr.vma         = insns[id].vma;
+    hdr.vd_read     = 1'b1;
+    hdr.nregs       = 4'(insns[id].nregs);
+    hdr.mask        = insns[id].masked ? insns[id].mask : '1;
+    hdr.base_offset = 5'(insns[id].base % 32);
+    for (int i = 0; i < MaxGroup; i++) begin
+      hdr.vd_preg[i]     = preg_t'(insns[id].vd_preg[i]);
+      hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
+    end
+
+    @(negedge clk);
+    hdr.first_row = lsu_rsp.row_tail;
+    send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
+
+    faulted  = 1'b0;
+    last_row = 0;
+    for (int n = 0; n < pieces.size() && !faulted; n++) begin
+      piece = pieces[n];
+      // Rows are taken in generation order
+      if (piece.live && !piece.shared) begin
+        while (int'(lsu_rsp.rows_free) < 1) @(negedge clk);
+        piece.row = int'(lsu_rsp.row_tail);
+        last_row  = piece.row;
+      end else if (piece.shared) begin
+        piece.row = last_row;
+      end
+      if (piece.live && n >= fault_piece && insns[id].fault_burst < 0) begin
+        insns[id].fault_burst = 0;
+        insns[id].fault_elem  = piece.elem;
+        piece.fault           = 1'b1;
+        piece.shared          = 1'b0;
+      end
+
+      // The final piece and a fault wait for every held piece
+      if (n == pieces.size() - 1 || (piece.fault && piece.wait_count == 0)) begin
+        while (held.size() != 0 && !faulted) begin
+          send_gather_piece(id, held.pop_front(), 1'b0, 0, faulted);
+        end
+      end
+      if (piece.wait_count > 0 && n != pieces.size() - 1) begin
+        alloc_valid = 1'b1;
+        alloc_count = 3'd1;
+        @(negedge clk);
+        alloc_valid = 1'b0;
+        held.push_back(piece);
+      end else if (!faulted) begin
+        send_gather_piece(id, piece, n == pieces.size() - 1, (piece.live && !piece.shared) ? 1 : 0,
+                          faulted);
+      end
+
+      for (int h = 0; h < held.size(); h++) held[h].wait_count--;
+      while (held.size() != 0 && held[0].wait_count <= 0 && !faulted) begin
+        send_gather_piece(id, held.pop_front(), 1'b0, 0, faulted);
+      end
+    end
+    if (faulted && pieces[pieces.size()-1].fault && held.size() == 0) begin
+      // The fault was the final piece and carried last
+      faulted = 1'b0;
+    end
+    if (faulted) begin
+      req            = '0;
+      req.rob_id     = rob_id_t'(id);
+      req.skip       = 1'b1;
+      req.last       = 1'b1;
+      req.fault_elem = elem_idx_t'(insns[id].fault_elem);
+      send('{is_insn: 1'b0, insn: '0, req: req}, 0);
+    end
+  endtask
+
+  // A held piece that carries the fault sends it and ends the walk
+  task automatic send_gather_piece(int id, gather_piece_t piece, bit last, int rows,
+                                   inout bit faulted);
+    lsu_req_t req;
+    if (faulted) return;
+    req            = '0;
+    req.rob_id     = rob_id_t'(id);
+    req.paddr      = PaddrW'(piece.block << 5);
+    req.row        = LdRowW'(piece.row);
+    req.elem_first = elem_idx_t'(piece.elem);
+    req.fault_elem = elem_idx_t'(piece.elem);
+    req.upper      = piece.upper;
+    req.piece      = 2'(piece.upper);
+    req.offset     = 5'(piece.offset);
+    req.shared     = piece.shared;
+    req.last       = last;
+    if (!piece.live) begin
+      req.paddr = '0;
+      req.skip  = 1'b1;
+    end else if (piece.fault) begin
+      req.paddr  = '0;
+      req.fault  = 1'b1;
+      req.cause  = insns[id].fault_cause;
+      req.shared = 1'b0;
+      faulted    = 1'b1;
+    end else if (piece.shared) begin
+      req.paddr = '0;
+    end
+    send('{is_insn: 1'b0, insn: '0, req: req}, rows);
+  endtask
+
   // Store data beats, in program order
   int store_order[$];
 
@@ -728,7 +920,7 @@ module ncv_mem_tb;
           sb.rob_id = rob_id_t'(id);
           sb.beat   = beat_idx_t'(k);
           sb.last   = (k == 2 * int'(insns[id].nregs) - 1);
-          sb.poison = '0;
+          for (int w = 0; w < NumLanes; w++) sb.poison[w] = (insns[id].poison_word == 4 * k + w);
           for (int b = 0; b < 32; b++) sb.data[8*b+:8] = insns[id].data[32*k+b];
           do begin
             #4;
@@ -764,6 +956,7 @@ module ncv_mem_tb;
     insns[id].vta         = 1'($urandom_range(1));
     insns[id].vma         = 1'($urandom_range(1));
     insns[id].fault_burst = -1;
+    insns[id].poison_word = -1;
     bursts_of[id]         = 0;
     vlmax                 = lmul_regs * 64 / (1 << eew);
     insns[id].vl          = $urandom_range(vlmax, 1);
@@ -1103,6 +1296,74 @@ module ncv_mem_tb;
     test_strided_loads(8, 1'b1);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Gather tests
+  // --------------------------------------------------------------------------
+
+  // Indices spread over 4 KiB or packed into a few blocks, where neighbours
+  // share reads, aligned to the element or not
+  function automatic int new_gather(int n, bit masked);
+    int id;
+    int span;
+    int eb;
+    id = new_insn(1'b0, $urandom_range(3), 1 << $urandom_range(3), random_base(n % 16), masked, 20);
+    insns[id].indexed = 1'b1;
+    eb = 1 << insns[id].eew;
+    span = ($urandom_range(1) != 0) ? 4096 : 96;
+    for (int e = 0; e < Vlen; e++) begin
+      insns[id].index[e] = $urandom_range(span - 1);
+      if ($urandom_range(3) != 0) insns[id].index[e] &= ~(eb - 1);
+    end
+    return id;
+  endfunction
+
+  task automatic test_gathers(int count, bit masked, bit reorder);
+    int id;
+    for (int n = 0; n < count; n++) begin
+      id = new_gather(n, masked);
+      issue_gather(id, reorder, Vlen);
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+    end
+  endtask
+
+  // Translation faults on a piece, held pieces passing it, and R errors
+  task automatic test_gather_faults();
+    int id;
+    for (int n = 0; n < 24; n++) begin
+      id = new_gather(n, 1'(n % 2));
+      insns[id].fault_cause = (n % 3 == 0) ? CauseHwError : CauseLoadPageFault;
+      if (n % 4 >= 2) begin
+        err_block[elem_addr(id, $urandom_range(insns[id].vl - 1), 0)>>5] = 1'b1;
+      end
+      issue_gather(id, 1'(n % 2), (n % 4 == 3) ? Vlen : $urandom_range(12));
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+      err_block.delete();
+    end
+  endtask
+
+  // Gathers back to back share the element table, so the pieces of the
+  // second wait until the first has been read out
+  task automatic test_gather_pair();
+    int first;
+    int second;
+    latency = 120;
+    first   = new_gather(1, 1'b0);
+    second  = new_gather(2, 1'b1);
+    issue_gather(first, 1'b1, Vlen);
+    issue_gather(second, 1'b1, Vlen);
+    wait_status(first);
+    wait_status(second);
+    check_load(first);
+    check_load(second);
+    insns[first].used  = 1'b0;
+    insns[second].used = 1'b0;
+    latency            = 20;
+  endtask
+
   // Every byte either memory has written must match the reference
   function automatic void check_written();
     foreach (mem[a]) begin
@@ -1163,6 +1424,236 @@ module ncv_mem_tb;
     if (quarantined != 1) fail($sformatf("expected one quarantined ID, got %0d", quarantined));
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Table depth
+  // --------------------------------------------------------------------------
+
+  int unsigned reads_max;
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && ar_q.size() > reads_max) reads_max = ar_q.size();
+  end
+
+  // Loads that start 32 bytes before a page need two single-beat reads
+  // each, so 48 reads outstanding take 24 loads in the load table
+  task automatic test_many_loads();
+    int ids[$];
+    wdog_limit = 16'd64;
+    latency    = 400;
+    reads_max  = 0;
+    for (int n = 0; n < 24; n++) begin
+      automatic int id;
+      id           = new_insn(1'b0, 3, 1, 64'h7000_1000 + longint'(n) * 64'h1000 - 32, 1'b0, 0);
+      insns[id].vl = 8;
+      ids.push_back(id);
+      issue(id);
+    end
+    foreach (ids[i]) begin
+      wait_status(ids[i]);
+      check_load(ids[i]);
+      insns[ids[i]].used = 1'b0;
+    end
+    if (reads_max < 48) fail($sformatf("%0d reads outstanding from 24 loads, expected 48", reads_max));
+    wait_idle();
+    latency    = 20;
+    wdog_limit = 16'd8;
+  endtask
+
+  // One strided load with a block per element keeps every read ID busy,
+  // as a gather does
+  task automatic test_one_load_all_ids();
+    int id;
+    wdog_limit        = 16'd64;
+    latency           = 400;
+    reads_max         = 0;
+    id                = new_insn(1'b0, 3, 8, 64'h7800_0000, 1'b0, 0);
+    insns[id].vl      = 64;
+    insns[id].strided = 1'b1;
+    insns[id].stride  = 4096;
+    issue_strided(id);
+    wait_status(id);
+    check_load(id);
+    insns[id].used = 1'b0;
+    if (reads_max < NumReadIds) begin
+      fail($sformatf("%0d reads outstanding from one load, expected %0d", reads_max, NumReadIds));
+    end
+    wait_idle();
+    latency    = 20;
+    wdog_limit = 16'd8;
+  endtask
+
+  // Loads stream four deep, and an R error faults one of them. As on a
+  // trap commit, the younger loads are flushed in the cycle after its
+  // status, while their beats are being written.
+  task automatic test_error_flush();
+    for (int round = 0; round < 24; round++) begin
+      automatic int ids[4];
+      automatic int faulting = -1;
+      for (int k = 0; k < 4; k++) begin
+        ids[k] = new_insn(1'b0, 3, 8, 64'h6800_0000 + longint'(round * 2048 + k * 512), 1'b0, 0);
+        insns[ids[k]].vl = 64;
+      end
+      err_block[(insns[ids[round%3]].base>>5)+longint'($urandom_range(15))] = 1'b1;
+      fork
+        for (int k = 0; k < 4; k++) begin
+          if (faulting < 0) issue(ids[k]);
+        end
+      join_none
+      for (int k = 0; k < 4 && faulting < 0; k++) begin
+        wait_status(ids[k]);
+        check_load(ids[k]);
+        if (insns[ids[k]].status.exc) faulting = k;
+      end
+      if (faulting < 0) fail($sformatf("round %0d: no load faulted", round));
+      if (faulting >= 0 && faulting < 3) begin
+        @(negedge clk);
+        flush = '{valid: 1'b1, all: 1'b0, rob_id: rob_id_t'(ids[faulting+1])};
+        @(negedge clk);
+        flush = '0;
+      end
+      wait fork;
+      foreach (ids[k]) insns[ids[k]].used = 1'b0;
+      err_block.delete();
+      wait_idle();
+    end
+  endtask
+
+  // Twelve masked loads and twelve masked stores in flight. Masks have
+  // eight slots per direction, so the ninth masked header waits until the
+  // oldest masked access leaves.
+  task automatic test_masked_in_flight();
+    int loads [$];
+    int stores[$];
+    wdog_limit = 16'd64;
+    latency    = 200;
+    for (int n = 0; n < 12; n++) begin
+      automatic int id;
+      id = new_insn(1'b0, $urandom_range(3), 1, random_base(n), 1'b1, 4);
+      loads.push_back(id);
+      issue(id);
+    end
+    foreach (loads[i]) begin
+      wait_status(loads[i]);
+      check_load(loads[i]);
+      insns[loads[i]].used = 1'b0;
+    end
+    fork
+      for (int n = 0; n < 12; n++) begin
+        automatic int id;
+        id = new_insn(1'b1, $urandom_range(3), 1, random_base(n), 1'b1, 4);
+        stores.push_back(id);
+        store_order.push_back(id);
+        issue(id);
+      end
+      for (int n = 0; n < 12; n++) begin
+        while (stores.size() <= n) @(posedge clk);
+        wait_status(stores[n]);
+        if (insns[stores[n]].status.exc) fail($sformatf("store %0d unexpected exception", stores[n]));
+        commit_store_now(stores[n]);
+        insns[stores[n]].used = 1'b0;
+      end
+    join
+    wait_idle();
+    latency    = 20;
+    wdog_limit = 16'd8;
+    check_written();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Store data errors
+  // --------------------------------------------------------------------------
+
+  // Store data buffer rows are seven 46-bit macro columns wide. Lane 1 data
+  // bits [19:0] sit in column 1 from bit 26, and bits [63:20] in column 2.
+  `define NCV_STQ_COLUMN(bank, column) \
+      dut.u_stq.gen_bank[bank].u_ram.gen_bank[0].gen_column[column].gen_32x46.u_macro.mem
+
+  function automatic bit [63:0] stq_lane1(int bank, int row);
+    if (bank == 0) return {`NCV_STQ_COLUMN(0, 2)[row][43:0], `NCV_STQ_COLUMN(0, 1)[row][45:26]};
+    return {`NCV_STQ_COLUMN(1, 2)[row][43:0], `NCV_STQ_COLUMN(1, 1)[row][45:26]};
+  endfunction
+
+  // Flips data bits 0 and 1 of lane 1, a double-bit error
+  task automatic stq_flip_lane1(int bank, int row);
+    if (bank == 0) `NCV_STQ_COLUMN(0, 1)[row][27:26] = ~`NCV_STQ_COLUMN(0, 1)[row][27:26];
+    else `NCV_STQ_COLUMN(1, 1)[row][27:26] = ~`NCV_STQ_COLUMN(1, 1)[row][27:26];
+  endtask
+
+  // A double-bit error in one lane word of the first data beat. That W beat
+  // goes out with no strobes, although its other strobed bytes are clean,
+  // and the second beat is written.
+  task automatic test_store_buffer_error();
+    int              id;
+    int              hits;
+    bit       [63:0] word;
+    id           = new_insn(1'b1, 3, 1, 64'h7c00_0000, 1'b0, 0);
+    insns[id].vl = 8;
+    store_order.push_back(id);
+    issue(id);
+    wait_status(id);
+    for (int b = 0; b < 8; b++) word[8*b+:8] = insns[id].data[8+b];
+    hits = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int row = 0; row < int'(NcvCfg.store_beats / 2); row++) begin
+        if (stq_lane1(bank, row) == word) begin
+          stq_flip_lane1(bank, row);
+          hits++;
+        end
+      end
+    end
+    if (hits != 1) fail($sformatf("store data word found %0d times in the buffer", hits));
+    if (insns[id].status.exc) fail("store with a clean data beat reported an exception");
+
+    @(negedge clk);
+    commit          = '0;
+    commit.valid    = 1'b1;
+    commit.is_store = 1'b1;
+    commit.rob_id   = rob_id_t'(id);
+    aw_allowed += bursts_of[id];
+    for (int b = 32; b < 64; b++) ref_mem[insns[id].base+longint'(b)] = insns[id].data[b];
+    @(negedge clk);
+    commit = '0;
+    ras_expect[RasStbUe]++;
+    insns[id].used = 1'b0;
+    wait_idle();
+    check_written();
+  endtask
+
+  // Poisoned store data completes with cause 19 at the lowest active
+  // element in the poisoned word, and only the elements below it are
+  // written
+  task automatic test_store_poison();
+    int id;
+    int p;
+    for (int n = 0; n < 24; n++) begin
+      id = new_insn(1'b1, $urandom_range(3), 1 << $urandom_range(3), random_base(n), 1'(n % 2), 8);
+      insns[id].poison_word = $urandom_range(8 * insns[id].nregs - 1);
+      store_order.push_back(id);
+      issue(id);
+      wait_status(id);
+      p = poison_elem(id);
+      if (p >= 0 && (!insns[id].status.exc || insns[id].status.cause != CauseHwError
+                     || int'(insns[id].status.exc_elem) != p)) begin
+        fail($sformatf(
+             "poisoned store %0d: expected cause 19 at %0d, got exc %0b cause %0d at %0d",
+             id,
+             p,
+             insns[id].status.exc,
+             insns[id].status.cause,
+             insns[id].status.exc_elem
+             ));
+      end else if (p < 0 && insns[id].status.exc) begin
+        fail($sformatf("store %0d with poison in no active element reported an exception", id));
+      end
+      commit_store_now(id);
+      insns[id].used = 1'b0;
+    end
+    wait_idle();
+    check_written();
+  endtask
+
   initial begin
     automatic int unsigned cycles;
     rst_n        = 1'b0;
@@ -1204,6 +1695,19 @@ module ncv_mem_tb;
     $display("RESULT flush errors=%0d", errors);
     test_lost_b();
     $display("RESULT lost_b errors=%0d", errors);
+    ras_expect[RasWrTimeout]++;
+    test_many_loads();
+    $display("RESULT many_loads reads=%0d errors=%0d", reads_max, errors);
+    test_one_load_all_ids();
+    $display("RESULT one_load_all_ids reads=%0d errors=%0d", reads_max, errors);
+    test_masked_in_flight();
+    $display("RESULT masked_in_flight errors=%0d", errors);
+    test_error_flush();
+    $display("RESULT error_flush errors=%0d", errors);
+    test_store_buffer_error();
+    $display("RESULT store_buffer_error errors=%0d", errors);
+    test_store_poison();
+    $display("RESULT store_poison errors=%0d", errors);
 
     test_strided_loads(150, 1'b0);
     $display("RESULT strided_loads_unmasked errors=%0d", errors);
@@ -1217,6 +1721,14 @@ module ncv_mem_tb;
     $display("RESULT strided_faults errors=%0d", errors);
     test_strided_flush();
     $display("RESULT strided_flush errors=%0d", errors);
+    test_gathers(150, 1'b0, 1'b0);
+    $display("RESULT gathers_ordered errors=%0d", errors);
+    test_gathers(150, 1'b1, 1'b1);
+    $display("RESULT gathers_unordered_masked errors=%0d", errors);
+    test_gather_faults();
+    $display("RESULT gather_faults errors=%0d", errors);
+    test_gather_pair();
+    $display("RESULT gather_pair errors=%0d", errors);
 
     latency      = 40;
     wr_ready_pct = 100;
@@ -1225,11 +1737,9 @@ module ncv_mem_tb;
     test_strided_stream(16, cycles);
     $display("RESULT vlse64_m8_stream elements=1024 cycles=%0d errors=%0d", cycles, errors);
 
-    if (ras_count[RasWrTimeout] != 1)
-      fail($sformatf("%0d write time-outs logged, expected 1", ras_count[RasWrTimeout]));
     for (int c = 0; c < NumRasClasses; c++) begin
-      if (c != int'(RasWrTimeout) && ras_count[c] != 0) begin
-        fail($sformatf("unexpected RAS events of class %0d: %0d", c, ras_count[c]));
+      if (ras_count[c] != ras_expect[c]) begin
+        fail($sformatf("%0d RAS events of class %0d, expected %0d", ras_count[c], c, ras_expect[c]));
       end
     end
     $display("RESULT ras errors=%0d", errors);

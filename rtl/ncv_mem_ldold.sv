@@ -1,0 +1,192 @@
+// ============================================================================
+// ncv_mem_ldold.sv
+// Old destination reads ahead of the load read-out
+// ============================================================================
+
+module ncv_mem_ldold
+  import ncv_pkg::*;
+  import ncv_mem_pkg::*;
+#(
+    localparam type rel_t = logic [LdSlotW:0]
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load table
+    input rel_t   count_i,
+    input logic   head_pop_i,
+    input logic   load_flush_i,
+    input rel_t   flush_rel_i,
+    input flush_t flush_i,
+
+    // Load at the reader, relative to the table head
+    output rel_t                   rel_o,
+    input  rob_id_t                rob_id_i,
+    input  logic                   vd_read_i,
+    input  logic    [         3:0] nregs_i,
+    input  preg_t   [MaxGroup-1:0] vd_old_preg_i,
+
+    // VRF read port
+    output logic        rd_valid_o,
+    output vrf_rd_req_t rd_req_o,
+    input  logic        rd_gnt_i,
+    input  logic        rd_rsp_valid_i,
+    input  vrf_rd_rsp_t rd_rsp_i,
+
+    // Oldest queued beat
+    input  logic      pop_i,
+    output logic      ready_o,
+    output old_beat_t head_o
+);
+
+  localparam int unsigned OldDepth = 4;
+  localparam int unsigned OldPtrW = $clog2(OldDepth);
+
+  typedef struct packed {
+    logic    valid;
+    rob_id_t rob_id;
+  } rd_tag_t;
+
+  rel_t                           old_rel_q;
+  logic      [      BeatIdxW-1:0] old_k_q;
+  rd_tag_t   [VrfReadLatency-1:0] old_pipe_q;
+  old_beat_t [      OldDepth-1:0] old_q;
+  logic      [       OldPtrW-1:0] old_rd_q;
+  logic      [         OldPtrW:0] old_count_q;
+  logic      [         OldPtrW:0] old_count_d;
+  logic      [         OldPtrW:0] old_inflight;
+  logic                           old_active;
+  logic                           old_last;
+  logic                           old_fire;
+  logic                           old_skip;
+  logic                           old_push;
+
+  assign rel_o      = old_rel_q;
+  assign old_active = old_rel_q < count_i && !flush_hits(flush_i, rob_id_i);
+  assign old_last   = old_k_q == BeatIdxW'({nregs_i, 1'b0} - 5'd1);
+  assign old_skip   = old_active && !vd_read_i;
+
+  always_comb begin
+    old_inflight = '0;
+    for (int i = 0; i < VrfReadLatency; i++) begin
+      old_inflight = old_inflight + (OldPtrW + 1)'(old_pipe_q[i].valid);
+    end
+  end
+
+  assign rd_valid_o    = old_active && vd_read_i
+                         && (old_count_q + old_inflight < (OldPtrW + 1)'(OldDepth));
+  assign rd_req_o.preg = vd_old_preg_i[old_k_q[BeatIdxW-1:1]];
+  assign rd_req_o.beat = old_k_q[0];
+  assign old_fire = rd_valid_o && rd_gnt_i;
+
+  // Reader position, relative to the table head. A load without an old
+  // destination can leave the table before the reader has stepped over it.
+  rel_t rel_step;
+
+  assign rel_step = rel_t'(head_pop_i && old_rel_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_rel_q <= '0;
+      old_k_q   <= '0;
+    end else begin
+      if (load_flush_i && old_rel_q >= flush_rel_i) begin
+        old_rel_q <= flush_rel_i - rel_t'(head_pop_i);
+        old_k_q   <= '0;
+      end else if (head_pop_i && old_rel_q == '0) begin
+        old_k_q <= '0;
+      end else if (old_skip || (old_fire && old_last)) begin
+        old_rel_q <= old_rel_q + rel_t'(1) - rel_step;
+        old_k_q   <= '0;
+      end else begin
+        old_rel_q <= old_rel_q - rel_step;
+        if (old_fire) begin
+          old_k_q <= old_k_q + BeatIdxW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_pipe_q <= '0;
+    end else begin
+      old_pipe_q[0] <= '{valid: old_fire, rob_id: rob_id_i};
+      for (int i = 1; i < VrfReadLatency; i++) begin
+        old_pipe_q[i] <= old_pipe_q[i-1];
+      end
+      for (int i = 0; i < VrfReadLatency; i++) begin
+        if (flush_hits(flush_i, old_pipe_q[i].rob_id)) begin
+          old_pipe_q[i].valid <= 1'b0;
+        end
+      end
+      if (flush_hits(flush_i, rob_id_i)) begin
+        old_pipe_q[0].valid <= 1'b0;
+      end
+    end
+  end
+
+  // Old beat queue. A flush removes its youngest entries.
+  logic [OldPtrW:0] old_keep;
+
+  assign old_push = old_pipe_q[VrfReadLatency-1].valid && !flush_hits(
+      flush_i, old_pipe_q[VrfReadLatency-1].rob_id
+  );
+
+  always_comb begin
+    old_keep = old_count_q;
+    for (int i = OldDepth - 1; i >= 0; i--) begin
+      if ((OldPtrW + 1)'(i) < old_count_q && flush_hits(
+              flush_i, old_q[old_rd_q+OldPtrW'(i)].rob_id
+          )) begin
+        old_keep = (OldPtrW + 1)'(i);
+      end
+    end
+    old_count_d = old_keep - (OldPtrW + 1)'(pop_i) + (OldPtrW + 1)'(old_push);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_rd_q    <= '0;
+      old_count_q <= '0;
+    end else begin
+      old_rd_q    <= old_rd_q + OldPtrW'(pop_i);
+      old_count_q <= old_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (old_push) begin
+      old_q[old_rd_q+OldPtrW'(old_keep)] <= '{
+          data: rd_rsp_i.data,
+          poison: rd_rsp_i.poison,
+          rob_id: old_pipe_q[VrfReadLatency-1].rob_id
+      };
+    end
+  end
+
+  assign ready_o = old_count_q != '0;
+  assign head_o  = old_q[old_rd_q];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  a_old_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) old_count_q <= (OldPtrW + 1)'(OldDepth))
+  else $error("old destination queue overflow");
+
+  a_old_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      old_pipe_q[VrfReadLatency-1].valid |-> rd_rsp_valid_i)
+  else $error("VRF response missing");
+
+  a_pop_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> ready_o)
+  else $error("old destination beat taken from an empty queue");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
