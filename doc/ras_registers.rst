@@ -136,35 +136,105 @@ index given in the following table.
 
 A register file word read with the reserved poison check pattern is not an
 error event, so a poisoned result is counted once, when the error that caused
-it is first read. A word that holds a stored double-bit error is counted on
-every read.
+it is first read. A stored error is not written back corrected, so a word that
+holds a single-bit or a double-bit error is counted again on every read. A
+double-bit error in one of the data bit pairs (0, 59), (3, 60), (9, 61),
+(19, 62), (34, 63), (35, 58), (50, 57) and (55, 56) has the poison syndrome,
+so it reads as poison and is not counted. Every other double-bit error counts
+as uncorrectable.
 
-4 Counters, status and interrupt
+4 Error events
+==============
+
+Eight event ports feed the block. Each port reports, per cycle, the errors of
+at most two classes, and every error it finds is counted in its own class.
+The following table lists the ports, their classes and which class is logged
+when one port reports two classes in one cycle.
+
+.. list-table:: RAS event ports
+   :header-rows: 1
+
+   * - Port
+     - Source
+     - Classes
+     - Logged class when two meet
+   * - 0 to 3
+     - Register file bank {p[0], b} for register p, beat b
+     - ``VRF_CE``, ``VRF_UE``
+     - ``VRF_UE``
+   * - 4
+     - Load buffer read-out
+     - ``LDB_CE``, ``LDB_UE``
+     - ``LDB_UE``
+   * - 5
+     - Store buffer read-out
+     - ``STB_CE``, ``STB_UE``
+     - ``STB_UE``
+   * - 6
+     - AXI read engine
+     - ``RD_TIMEOUT``, ``LATE_RSP``, ``UNEXP_RSP``
+     - ``RD_TIMEOUT``
+   * - 7
+     - AXI write engine
+     - ``WR_TIMEOUT``, ``WR_ERR``, ``LATE_RSP``, ``UNEXP_RSP``
+     - one class per cycle
+
+The error units are as follows.
+
+- Register file. Every read of a beat decodes its four lane words, and each
+  lane word with a corrected error counts one ``VRF_CE`` and each lane word
+  with an uncorrectable error one ``VRF_UE``. A beat with both kinds counts
+  both. A read that takes its data from a write in the same cycle is not
+  decoded and counts nothing. A beat is counted on every read of it, so the
+  count of a flipped word depends on how often instructions read that word.
+  An element-wise instruction such as ``vadd.vi`` reads each beat of its
+  source once.
+- Load and store buffers. Each 64-bit buffer word read out for a register
+  beat (loads) or a bus beat (stores) counts one error of its class. A beat
+  reads at most two buffer rows of four words, so one port reports at most
+  eight errors of a class per cycle. When consecutive beats or elements of
+  one access read the same word, only the first read counts it.
+- Read engine. A read aborted by the watchdog counts one ``RD_TIMEOUT``. The
+  last beat of a response on a quarantined ID counts one ``LATE_RSP``, and
+  every beat on an ID that is not outstanding counts one ``UNEXP_RSP``. A
+  time-out and a response error in one cycle are both counted.
+- Write engine. A write aborted by the watchdog counts one ``WR_TIMEOUT``,
+  and each B response counts at most one of ``WR_ERR``, ``LATE_RSP`` and
+  ``UNEXP_RSP``. A time-out is reported in the first cycle without a B
+  response, so the write engine never reports two classes in one cycle.
+
+5 Counters, status and interrupt
 ================================
 
-An event may stand for several errors of one class, and up to eight events
-(one from each register file bank and four from the memory engines) can
-arrive in one cycle. The counter of a class adds all of them and saturates at
-0xFFFF. Software clears a counter by writing zero. The status bit of a class
-is set by any event of that class and stays set until software writes one to
-it. ``ras_irq_o`` is high while any status bit is set whose enable bit is
-set.
+The counter of a class adds every error of that class from every port in
+the cycle and saturates at 0xFFFF. There is no other limit, so one cycle can
+add 16 to ``VRF_CE`` (four banks of four lanes) or eight to ``LDB_UE``.
+Software clears a counter by writing zero. The status bit of a class is set
+by any error of that class, including the second class of a port, and stays
+set until software writes one to it. ``ras_irq_o`` is high while any status
+bit is set whose enable bit is set.
 
 Events are registered on entry. An event presented by a unit in cycle t is
-counted, sets its status bit and is logged at the end of cycle t + 1. It is
+counted, sets its status bits and is logged at the end of cycle t + 1. It is
 therefore seen by a read whose access phase is in cycle t + 2 or later, and
 ``ras_irq_o`` rises in cycle t + 2.
 
-5 First-error log
+6 First-error log
 =================
 
-The log holds the class, location and address of the first event that
-arrives while VALID is clear. Writing one to VALID clears VALID and OVERFLOW
-and re-arms the log. CLASS, ``LOG_LOC`` and ``LOG_ADDR`` keep the previous
-error until the next one is captured. OVERFLOW is set when an error is not
-recorded in the log. This happens for an event that arrives while VALID is
-set, for a second event in the cycle of capture, and for an event that stands
-for more than one error.
+The log holds the class, location and address of the first error that
+arrives while VALID is clear. When several errors arrive in one cycle, the
+first is taken from the lowest-numbered port with an event, in the logged
+class of that port given in section 4, at the lowest lane or word of that
+class. Writing one to VALID clears VALID and OVERFLOW and re-arms the log.
+CLASS, ``LOG_LOC`` and ``LOG_ADDR`` keep the previous error until the next
+one is captured.
+
+OVERFLOW is set when an error is not recorded in the log. This happens for
+an error that arrives while VALID is set, for an error on another port in
+the cycle of capture, for the second class of the captured port, and for
+every error after the first in the captured class. A capture of a single
+error leaves OVERFLOW clear.
 
 The location format depends on the class, as given in the following table.
 
@@ -180,41 +250,52 @@ The location format depends on the class, as given in the following table.
    * - ``RD_TIMEOUT`` to ``UNEXP_RSP``
      - AXI ID [5:0]
 
-``LOG_ADDR`` holds the physical address for the bus classes that carry one
-and is zero for register file errors. A register file event that covers
-several lanes of one beat names the lowest lane and counts every lane. When
-one beat has both a corrected and an uncorrectable lane, only the
-uncorrectable lanes are reported, and the corrected lane is not counted.
+``LOG_ADDR`` holds the physical address of the write for ``WR_TIMEOUT`` and
+``WR_ERR`` and is zero for the other classes.
 
-6 Requests that meet
+7 Requests that meet
 ====================
 
 The following table gives the outcome where a register access and an event
-meet in one cycle, or where events meet each other.
+meet in one cycle, or where errors meet each other.
 
 .. list-table:: RAS requests that meet
    :header-rows: 1
 
    * - Case
      - Outcome
-   * - Write to ``COUNTc`` in the cycle an event of class c is counted
-     - The events are added to the written value
-   * - Write of one to a status bit in the cycle an event of that class is counted
+   * - Write to ``COUNTc`` in the cycle an error of class c is counted
+     - The errors are added to the written value
+   * - Write of one to a status bit in the cycle an error of that class is counted
      - The bit stays set
-   * - Write of one to VALID in the cycle an event is logged
-     - The log is cleared and the event is captured
-   * - Several events in one cycle with VALID clear
-     - The event on the lowest-numbered port is captured and OVERFLOW is set
+   * - Write of one to VALID in the cycle an error is logged
+     - The log is cleared and the error is captured
+   * - Two classes on one port in one cycle
+     - Both classes are counted and set their status bits, the logged class
+       of section 4 is captured and OVERFLOW is set
+   * - Corrected and uncorrectable lanes in one register file beat
+     - ``VRF_CE`` adds the corrected lanes and ``VRF_UE`` the uncorrectable
+       ones, ``VRF_UE`` is logged at its lowest lane and OVERFLOW is set
+   * - Events on several ports in one cycle with VALID clear
+     - Every error is counted, the lowest-numbered port is captured and
+       OVERFLOW is set
    * - Read of a register that an event changes at the end of the access cycle
      - The read returns the value before the change
 
-7 Verification
+8 Verification
 ==============
 
 ``make -C dv/unit/ras`` runs the unit test of the block against a cycle model
-written from this table. It checks the reset values with an access in the
+written from these tables. It checks the reset values with an access in the
 first cycle after reset, every offset of the window for ``PSLVERR``, byte
 strobes, write-one-to-clear, saturation, the log and its overflow, the cases
-of section 6, random traffic and a reset in mid-traffic. The test also checks
-the offsets, reset values and class and counter masks of
-``sw/ncv_ras_regs.h`` at compile time.
+of section 7, random traffic with two classes per port and a reset in
+mid-traffic. The collisions of section 7 are also checked against fixed values
+derived from this document: two classes on the read engine port, a register
+file beat with two corrected and two uncorrectable lanes, eight errors of a
+class in one event, 16 errors from four banks in one cycle, and 120 errors of
+one class in one cycle. The test drives the event ports directly. The register
+file banks and the memory engines that produce the events are run in the
+top-level tests, where ``secded_single`` and ``secded_double`` check one
+corrected and one uncorrectable word. The test also checks the offsets, reset
+values and class and counter masks of ``sw/ncv_ras_regs.h`` at compile time.

@@ -386,7 +386,8 @@ package ncv_pkg;
   typedef struct packed {
     mop_e       mop;
     unit_kind_e kind;
-    logic [2:0] nf;       // fields minus one
+    logic [2:0] nf;         // fields minus one
+    logic       stride_x0;  // strided form with rs2 = x0
   } mem_info_t;
 
   // --------------------------------------------------------------------------
@@ -661,23 +662,32 @@ package ncv_pkg;
     RasUnexpRsp   = 4'd10
   } ras_class_e;
 
-  localparam int unsigned NumRasClasses = 11;
-  localparam int unsigned RasLocW       = 16;
+  localparam int unsigned NumRasClasses  = 11;
+  localparam int unsigned RasLocW        = 16;
+  localparam int unsigned RasCountW      = 4;
   localparam int unsigned NumRasVrfPorts = NumBanks;
   localparam int unsigned NumRasMemPorts = 4;
   localparam int unsigned NumRasPorts    = NumRasVrfPorts + NumRasMemPorts;
   localparam int unsigned WdogLimitW     = 16;
   localparam int unsigned QuarCountW     = $clog2(NumReadIds + NumWriteIds + 1);
 
-  // loc is {preg, beat, lane} for the VRF, {row, lane} for the buffers and
-  // the AXI ID for bus events. count is the number of errors this event
-  // stands for.
+  // Errors of one class in one event, up to two buffer rows of four words
+  typedef logic [RasCountW-1:0] ras_count_t;
+
+  // cls and count name the logged class, and loc and addr belong to it. loc
+  // is {preg, beat, lane} for the VRF, {row, lane} for the buffers and the
+  // AXI ID for bus events. second_cls and second_count carry a different
+  // class found in the same cycle (the corrected lanes of a beat that also
+  // has an uncorrectable lane, for example), and second_count is zero when
+  // there is none.
   typedef struct packed {
-    logic              valid;
-    ras_class_e        cls;
-    logic [2:0]        count;
+    logic               valid;
+    ras_class_e         cls;
+    ras_count_t         count;
+    ras_class_e         second_cls;
+    ras_count_t         second_count;
     logic [RasLocW-1:0] loc;
-    logic [PaddrW-1:0] addr;
+    logic [PaddrW-1:0]  addr;
   } ras_event_t;
 
   // --------------------------------------------------------------------------

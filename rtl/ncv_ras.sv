@@ -33,7 +33,7 @@ module ncv_ras
   // verilog_format: off
   localparam int unsigned WordIdxW = ApbAddrW - 2;
   localparam int unsigned CountW   = 16;
-  localparam int unsigned IncW     = $clog2(NumRasPorts * 7 + 1);
+  localparam int unsigned IncW     = RasCountW + $clog2(2 * NumRasPorts);
 
   localparam logic [WordIdxW-1:0] RegId          = WordIdxW'('h000 >> 2);
   localparam logic [WordIdxW-1:0] RegIrqEnable   = WordIdxW'('h004 >> 2);
@@ -136,6 +136,11 @@ module ncv_ras
           class_inc[cls] = class_inc[cls] + IncW'(event_q[port].count);
           class_hit[cls] = 1'b1;
         end
+        if (event_q[port].valid && (event_q[port].second_count != '0) &&
+            (event_q[port].second_cls == ras_class_e'(cls))) begin
+          class_inc[cls] = class_inc[cls] + IncW'(event_q[port].second_count);
+          class_hit[cls] = 1'b1;
+        end
       end
     end
   end
@@ -218,9 +223,9 @@ module ncv_ras
   // --------------------------------------------------------------------------
   // First-error log
   // --------------------------------------------------------------------------
-  // The lowest-numbered port wins when several events arrive together. Any
-  // error not recorded, including the extra errors of a multi-error event,
-  // sets the overflow bit.
+  // The lowest-numbered port wins when several events arrive together, and
+  // its first class is logged. Any error not recorded, including the extra
+  // errors and the second class of the logged event, sets the overflow bit.
   logic                         log_clear;
   logic                         log_free;
   logic       [NumRasPorts-1:0] event_valid;
@@ -265,8 +270,9 @@ module ncv_ras
       log_loc_q      <= '0;
       log_addr_q     <= '0;
     end else if (log_free) begin
-      log_valid_q    <= any_event;
-      log_overflow_q <= extra_event || (any_event && (first_event.count > 3'd1));
+      log_valid_q <= any_event;
+      log_overflow_q <= extra_event ||
+          (any_event && ((first_event.count > ras_count_t'(1)) || (first_event.second_count != '0)));
       if (any_event) begin
         log_class_q <= first_event.cls;
         log_loc_q   <= first_event.loc;
@@ -350,6 +356,12 @@ module ncv_ras
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         event_i[port].valid |-> (32'(event_i[port].cls) < NumRasClasses) &&
         (event_i[port].count != '0));
+
+    event_second_class_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        event_i[port].valid && (event_i[port].second_count != '0) |->
+        (32'(event_i[port].second_cls) < NumRasClasses) &&
+        (event_i[port].second_cls != event_i[port].cls));
   end
 
   irq_level_a :

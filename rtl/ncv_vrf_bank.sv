@@ -265,33 +265,47 @@ module ncv_vrf_bank
   // --------------------------------------------------------------------------
   // Error event
   // --------------------------------------------------------------------------
-  // A beat with both kinds reports the uncorrectable lanes only. The event
-  // names the lowest lane of its class and counts every lane of that class.
-  lane_mask_t             event_lanes;
-  logic       [LaneW-1:0] event_lane;
-  logic       [      2:0] event_count;
+  // Every lane is counted in its own class. The uncorrectable lanes are the
+  // logged class, and the corrected lanes of the same beat go in the second
+  // class. The location names the lowest lane of the logged class.
+  logic       [LaneW-1:0] ce_lane;
+  logic       [LaneW-1:0] ue_lane;
+  ras_count_t             ce_count;
+  ras_count_t             ue_count;
   ras_event_t             event_d;
   ras_event_t             event_q;
 
-  assign event_lanes = (|s1_ue) ? s1_ue : s1_ce;
-
   always_comb begin
-    event_lane  = '0;
-    event_count = '0;
+    ce_lane  = '0;
+    ue_lane  = '0;
+    ce_count = '0;
+    ue_count = '0;
     for (int lane = NumLanes - 1; lane >= 0; lane--) begin
-      if (event_lanes[lane]) begin
-        event_lane  = LaneW'(lane);
-        event_count = event_count + 3'd1;
+      if (s1_ce[lane]) begin
+        ce_lane  = LaneW'(lane);
+        ce_count = ce_count + ras_count_t'(1);
+      end
+      if (s1_ue[lane]) begin
+        ue_lane  = LaneW'(lane);
+        ue_count = ue_count + ras_count_t'(1);
       end
     end
   end
 
   always_comb begin
     event_d       = '0;
-    event_d.valid = |event_lanes;
-    event_d.cls   = (|s1_ue) ? RasVrfUe : RasVrfCe;
-    event_d.count = event_count;
-    event_d.loc   = RasLocW'({s1_row_q, BankParity, BankBeat, event_lane});
+    event_d.valid = (|s1_ue) || (|s1_ce);
+    if (|s1_ue) begin
+      event_d.cls          = RasVrfUe;
+      event_d.count        = ue_count;
+      event_d.second_cls   = RasVrfCe;
+      event_d.second_count = ce_count;
+      event_d.loc          = RasLocW'({s1_row_q, BankParity, BankBeat, ue_lane});
+    end else begin
+      event_d.cls   = RasVrfCe;
+      event_d.count = ce_count;
+      event_d.loc   = RasLocW'({s1_row_q, BankParity, BankBeat, ce_lane});
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

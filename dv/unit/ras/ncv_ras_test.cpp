@@ -34,6 +34,7 @@ constexpr uint32_t kIdValue = 0x4e430100;
 constexpr uint32_t kWdogReset = 0x100;
 constexpr unsigned kClasses = 11;
 constexpr unsigned kPorts = 8;
+constexpr unsigned kCountMask = 0xf;  // errors of one class in one event
 constexpr uint32_t kClassMask = (1u << kClasses) - 1;
 constexpr uint32_t kCountMax = 0xffff;
 constexpr uint64_t kAddrMask = (uint64_t{1} << 56) - 1;
@@ -77,12 +78,16 @@ bool mapped(uint32_t addr) {
 // ----------------------------------------------------------------------------
 // Stimulus of one cycle
 // ----------------------------------------------------------------------------
+// cls and count are the logged class, second_cls and second_count another
+// class of the same port and cycle (second_count zero for none)
 struct Event {
   bool valid = false;
   unsigned cls = 0;
   unsigned count = 0;
   uint32_t loc = 0;
   uint64_t addr = 0;
+  unsigned second_cls = 0;
+  unsigned second_count = 0;
 };
 
 struct Apb {
@@ -166,6 +171,9 @@ struct Model {
       if (!event.valid) continue;
       inc[event.cls] += event.count;
       hit |= 1u << event.cls;
+      if (event.second_count == 0) continue;
+      inc[event.second_cls] += event.second_count;
+      hit |= 1u << event.second_cls;
     }
 
     for (unsigned cls = 0; cls < kClasses; cls++) {
@@ -189,7 +197,8 @@ struct Model {
     }
     if (!log_valid || clear) {
       log_valid = first >= 0;
-      log_overflow = valid_events > 1 || (first >= 0 && events_q[first].count > 1);
+      log_overflow = valid_events > 1 ||
+                     (first >= 0 && (events_q[first].count > 1 || events_q[first].second_count != 0));
       if (first >= 0) {
         log_class = events_q[first].cls;
         log_loc = events_q[first].loc;
@@ -309,9 +318,13 @@ class Bench {
       if (rng_() % 100 >= event_rate_) continue;
       event.valid = true;
       event.cls = rng_() % kClasses;
-      event.count = 1 + rng_() % 7;
+      event.count = 1 + rng_() % kCountMask;
       event.loc = rng_() & 0xffff;
       event.addr = rng_() & kAddrMask;
+      if (rng_() % 2) {
+        event.second_cls = (event.cls + 1 + rng_() % (kClasses - 1)) % kClasses;
+        event.second_count = 1 + rng_() % kCountMask;
+      }
     }
     in.quarantined = rng_() % 65;
   }
@@ -326,6 +339,8 @@ class Bench {
     dut_->event_valid_i = 0;
     dut_->event_class_i = 0;
     dut_->event_count_i = 0;
+    dut_->event_second_class_i = 0;
+    dut_->event_second_count_i = 0;
     for (unsigned word = 0; word < kPorts * 16 / 32; word++) dut_->event_loc_i[word] = 0;
     for (unsigned word = 0; word < kPorts * 56 / 32; word++) dut_->event_addr_i[word] = 0;
     for (unsigned port = 0; port < kPorts; port++) {
@@ -333,7 +348,9 @@ class Bench {
       if (!event.valid) continue;
       dut_->event_valid_i |= 1u << port;
       dut_->event_class_i |= event.cls << (4 * port);
-      dut_->event_count_i |= event.count << (3 * port);
+      dut_->event_count_i |= event.count << (4 * port);
+      dut_->event_second_class_i |= event.second_cls << (4 * port);
+      dut_->event_second_count_i |= event.second_count << (4 * port);
       dut_->event_loc_i[port / 2] |= event.loc << (16 * (port % 2));
       for (unsigned bit = 0; bit < 56; bit++) {
         if ((event.addr >> bit) & 1) {
@@ -510,6 +527,104 @@ void test_log(Bench& bench) {
   bench.expect_eq(bench.read(kRegLogStatus), 3u | (1u << 8), "multi-error event sets overflow");
 }
 
+// Errors that meet in one cycle, with the values the register table gives:
+// every error counts in its own class, and the log holds the logged class of
+// the lowest port with OVERFLOW set for the rest
+Event two_classes(unsigned cls, unsigned count, unsigned second_cls, unsigned second_count, uint32_t loc,
+                  uint64_t addr) {
+  Event event{true, cls, count, loc, addr};
+  event.second_cls = second_cls;
+  event.second_count = second_count;
+  return event;
+}
+
+void test_collisions(Bench& bench) {
+  bench.reset();
+
+  // Read bus port: a time-out and a late response in one cycle
+  Inputs bus;
+  bus.events[6] = two_classes(6, 1, 9, 1, 0x0021, 0);
+  bench.cycle(bus);
+  bench.idle(2);
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 6), 1, "RD_TIMEOUT beside a late response");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 9), 1, "LATE_RSP beside a time-out");
+  bench.expect_eq(bench.read(kRegIrqStatus), (1u << 6) | (1u << 9), "both classes set status");
+  bench.expect_eq(bench.read(kRegLogStatus), 3u | (6u << 8), "time-out logged, overflow for the response");
+  bench.expect_eq(bench.read(kRegLogLoc), 0x21, "time-out location");
+  bench.write(kRegIrqStatus, kClassMask);
+  bench.write(kRegLogStatus, 1);
+
+  // VRF bank 1 (physical register 10, beat 1): uncorrectable lanes 1 and 3,
+  // corrected lanes 0 and 2. Only VRF_CE is enabled, so the corrected lanes
+  // alone raise the interrupt.
+  bench.write(kRegIrqEnable, 1u << 0);
+  Inputs beat;
+  beat.events[1] = two_classes(1, 2, 0, 2, (10u << 3) | (1u << 2) | 1u, 0);
+  bench.cycle(beat);
+  bench.cycle(Inputs{});
+  bench.expect(bench.dut().irq_o == 1, "corrected lanes beside uncorrectable ones raise the VRF_CE interrupt");
+  bench.idle(1);
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 0), 2, "VRF_CE lanes of a mixed beat");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 1), 2, "VRF_UE lanes of a mixed beat");
+  bench.expect_eq(bench.read(kRegIrqStatus), 3, "VRF_CE and VRF_UE status of a mixed beat");
+  bench.expect_eq(bench.read(kRegLogStatus), 3u | (1u << 8), "VRF_UE logged for a mixed beat");
+  bench.expect_eq(bench.read(kRegLogLoc), 0x55, "lowest uncorrectable lane logged");
+  bench.write(kRegIrqStatus, kClassMask);
+  bench.write(kRegLogStatus, 1);
+  bench.write(kRegIrqEnable, 0);
+
+  // Eight uncorrectable and eight corrected load buffer words in one event,
+  // and a store buffer event on the next port in the same cycle
+  Inputs buffers;
+  buffers.events[4] = two_classes(3, 8, 2, 8, (0x2du << 2) | 2u, 0);
+  buffers.events[5] = two_classes(5, 1, 4, 7, (0x07u << 2) | 0u, 0);
+  bench.cycle(buffers);
+  bench.idle(2);
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 2), 8, "eight LDB_CE in one event");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 3), 8, "eight LDB_UE in one event");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 4), 7, "STB_CE beside STB_UE");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 5), 1, "STB_UE beside STB_CE");
+  bench.expect_eq(bench.read(kRegLogStatus), 3u | (3u << 8), "load buffer port logged ahead of the store buffer");
+  bench.expect_eq(bench.read(kRegLogLoc), 0xb6, "load buffer row and lane");
+  bench.write(kRegLogStatus, 1);
+
+  // Four VRF banks in one cycle, three uncorrectable and one corrected lane
+  // each: sixteen errors, twelve of one class
+  Inputs banks;
+  for (unsigned port = 0; port < 4; port++) banks.events[port] = two_classes(1, 3, 0, 1, 0x100 + port, 0);
+  bench.cycle(banks);
+  bench.idle(2);
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 0), 2 + 4, "VRF_CE from four banks in one cycle");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 1), 2 + 12, "VRF_UE from four banks in one cycle");
+  bench.expect_eq(bench.read(kRegLogLoc), 0x100, "bank 0 logged");
+
+  // Every port with fifteen errors in each of two classes: 120 per class
+  Inputs full;
+  for (unsigned port = 0; port < kPorts; port++)
+    full.events[port] = port < 4 ? two_classes(7, 15, 8, 15, 0, 0) : two_classes(8, 15, 7, 15, 0, 0);
+  bench.cycle(full);
+  bench.idle(2);
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 7), 120, "WR_TIMEOUT count of 120 in one cycle");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 8), 120, "WR_ERR count of 120 in one cycle");
+  bench.expect_eq(bench.read(kRegLogStatus), 3u | (1u << 8), "log kept while VALID is set");
+
+  // A count write met by a two-class event adds both classes' errors
+  bench.write(kRegCountBase + 4 * 10, 0x0100);
+  Inputs meet;
+  meet.events[7] = two_classes(9, 2, 10, 3, 0x0f, 0x1234);
+  meet.apb = Apb{true, false, true, kRegCountBase + 4 * 10, 0xfff0, 0xf};
+  bench.cycle(meet);  // the event reaches the counter in the access cycle
+  meet.events = {};
+  meet.apb.penable = true;
+  bench.cycle(meet);
+  bench.idle(1);
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 10), 0xfff3, "second class added to the written value");
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 9), 1 + 2, "logged class of the same event");
+  bench.cycle(one_event(7, 10, 15, 0, 0));
+  bench.idle(2);
+  bench.expect_eq(bench.read(kRegCountBase + 4 * 10), kCountMax, "second class saturates");
+}
+
 void test_random(Bench& bench, unsigned transfers) {
   bench.reset();
   bench.set_event_rate(4);
@@ -559,6 +674,7 @@ int main(int argc, char** argv) {
   test_slverr(bench);
   test_counters_and_status(bench);
   test_log(bench);
+  test_collisions(bench);
   test_random(bench, 20000);
   test_reset_in_traffic(bench);
 
