@@ -5,6 +5,7 @@
 
 module ncv_perm_gather
   import ncv_pkg::*;
+  import ncv_perm_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -12,24 +13,13 @@ module ncv_perm_gather
     input logic active_i,
 
     // Instruction, stable while active
-    input perm_op_e                   op_i,
-    input eew_e                       sew_i,
-    input vl_t                        vl_i,
-    input elem_idx_t                  vstart_i,
-    input vl_t                        vlmax_i,
-    input logic                       masked_i,
-    input logic                       vta_i,
-    input logic                       vma_i,
-    input logic                       vd_read_i,
-    input logic                       use_scalar_i,
-    input xlen_t                      scalar_i,
-    input preg_t     [  MaxGroup-1:0] vs2_preg_i,
-    input preg_t     [  MaxGroup-1:0] vd_old_preg_i,
-    input preg_t     [  MaxGroup-1:0] vd_preg_i,
-    input rob_id_t                    rob_id_i,
-    input beat_idx_t                  last_beat_i,
-    input logic      [      Vlen-1:0] mask_i,
-    input logic      [2*NumLanes-1:0] mask_poison_i,
+    input perm_op_e                     op_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input perm_instr_t                  instr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input beat_idx_t                    last_beat_i,
+    input logic        [      Vlen-1:0] mask_i,
+    input logic        [2*NumLanes-1:0] mask_poison_i,
 
     // Source reads of vrgather
     output logic                     job_valid_o,
@@ -80,10 +70,10 @@ module ncv_perm_gather
 
   assign is_compress = (op_i == PermCompress);
   assign is_ei16     = (op_i == PermRgatherei16);
-  assign index_eew   = is_ei16 ? Ew16 : sew_i;
-  assign sew_bytes   = eew_bytes(sew_i);
-  assign elems_log   = 3'd5 - 3'(sew_i);
-  assign slot_mask   = PosW'((32 >> sew_i) - 1);
+  assign index_eew   = is_ei16 ? Ew16 : instr_i.sew;
+  assign sew_bytes   = eew_bytes(instr_i.sew);
+  assign elems_log   = 3'd5 - 3'(instr_i.sew);
+  assign slot_mask   = PosW'((32 >> instr_i.sew) - 1);
 
   // Body elements of a destination beat, clipped to vstart and vl
   function automatic logic beat_has_body(beat_idx_t beat, eew_e sew, vl_t vl, elem_idx_t vstart);
@@ -126,10 +116,10 @@ module ncv_perm_gather
 
   always_comb begin
     beat_lo  = vl_t'(issue_beat_q) << elems_log;
-    beat_hi  = beat_lo + (vl_t'(32) >> sew_i) - vl_t'(1);
-    body_lo  = (beat_lo > vl_t'(vstart_i)) ? beat_lo : vl_t'(vstart_i);
-    body_hi  = (beat_hi < vl_i - vl_t'(1)) ? beat_hi : vl_i - vl_t'(1);
-    has_body = beat_has_body(issue_beat_q, sew_i, vl_i, vstart_i);
+    beat_hi  = beat_lo + (vl_t'(32) >> instr_i.sew) - vl_t'(1);
+    body_lo  = (beat_lo > vl_t'(instr_i.vstart)) ? beat_lo : vl_t'(instr_i.vstart);
+    body_hi  = (beat_hi < instr_i.vl - vl_t'(1)) ? beat_hi : instr_i.vl - vl_t'(1);
+    has_body = beat_has_body(issue_beat_q, instr_i.sew, instr_i.vl, instr_i.vstart);
   end
 
   // Index of the current element from the index beat at the head of port B
@@ -143,17 +133,17 @@ module ncv_perm_gather
       default: index = shifted[63:0];
     endcase
     index_poison = aux_i.poison[index_offset[OffsetW-1:3]];
-    if (use_scalar_i) begin
-      index        = scalar_i;
+    if (instr_i.use_scalar) begin
+      index        = instr_i.scalar;
       index_poison = 1'b0;
     end
     index_beat_end = (OffsetW'((issue_elem_q + vl_t'(1)) << index_eew) == '0) ||
-                     (issue_elem_q == vl_i - vl_t'(1));
+                     (issue_elem_q == instr_i.vl - vl_t'(1));
   end
 
-  assign in_range  = index < xlen_t'(vlmax_i);
-  assign active    = !masked_i || mask_i[issue_elem_q[ElemW-1:0]];
-  assign src_byte  = 10'(index[8:0]) << sew_i;
+  assign in_range  = index < xlen_t'(instr_i.vlmax);
+  assign active    = !instr_i.masked || mask_i[issue_elem_q[ElemW-1:0]];
+  assign src_byte  = 10'(index[8:0]) << instr_i.sew;
   assign need_read = active && in_range;
 
   always_comb begin
@@ -166,19 +156,19 @@ module ncv_perm_gather
   // A beat starts with the read of its old value, then its body elements
   logic index_ready;
 
-  assign index_ready = use_scalar_i || aux_valid_i;
-  assign old_step = gather_run && issue_old_q && (!vd_read_i || job_ready_i);
+  assign index_ready = instr_i.use_scalar || aux_valid_i;
+  assign old_step = gather_run && issue_old_q && (!instr_i.vd_read || job_ready_i);
   assign elem_step   = gather_run && !issue_old_q && index_ready && info_space &&
                        (!need_read || job_ready_i);
   assign info_push = elem_step;
 
   always_comb begin
     job_valid_o = 1'b0;
-    job_preg_o  = vs2_preg_i;
+    job_preg_o  = instr_i.vs2_preg;
     job_beat_o  = beat_idx_t'(src_byte >> OffsetW);
-    if (gather_run && issue_old_q && vd_read_i) begin
+    if (gather_run && issue_old_q && instr_i.vd_read) begin
       job_valid_o = 1'b1;
-      job_preg_o  = vd_old_preg_i;
+      job_preg_o  = instr_i.vd_old_preg;
       job_beat_o  = issue_beat_q;
     end else if (gather_run && !issue_old_q && index_ready && info_space && need_read) begin
       job_valid_o = 1'b1;
@@ -218,7 +208,7 @@ module ncv_perm_gather
 
       if (elem_step) begin
         index_poison_q <= index_poison_q || (active && index_poison) ||
-                          (masked_i && mask_poison_i[issue_elem_q[ElemW-1:6]]);
+                          (instr_i.masked && mask_poison_i[issue_elem_q[ElemW-1:6]]);
       end
     end
   end
@@ -296,7 +286,7 @@ module ncv_perm_gather
   always_comb begin
     old_beat        = is_compress ? aux_i.data : src_i.data;
     old_lane_poison = is_compress ? aux_i.poison : src_i.poison;
-    if (!vd_read_i) begin
+    if (!instr_i.vd_read) begin
       old_beat        = '1;
       old_lane_poison = '0;
     end
@@ -304,8 +294,8 @@ module ncv_perm_gather
 
   always_comb begin
     for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      automatic vl_t  elem = out_lo + (vl_t'(byte_idx) >> sew_i);
-      automatic logic keep_old = (elem < vl_i) || !vta_i;
+      automatic vl_t  elem = out_lo + (vl_t'(byte_idx) >> instr_i.sew);
+      automatic logic keep_old = (elem < instr_i.vl) || !instr_i.vta;
       background[8*byte_idx+:8]   = keep_old ? old_beat[8*byte_idx+:8] : 8'hff;
       background_poison[byte_idx] = keep_old && old_lane_poison[byte_idx/LaneBytes];
     end
@@ -333,12 +323,12 @@ module ncv_perm_gather
   logic                  src_beat_end;
 
   assign compress_run = active_i && started_q && is_compress && !out_done_q;
-  assign compress_offset = OffsetW'(pick_q << sew_i);
+  assign compress_offset = OffsetW'(pick_q << instr_i.sew);
   assign compress_pos = PosW'(packed_q) & slot_mask;
   assign selected = mask_i[pick_q[ElemW-1:0]];
   assign beat_full = (PosW'(packed_q + vl_t'(1)) & slot_mask) == '0;
-  assign src_beat_end    = (OffsetW'((pick_q + vl_t'(1)) << sew_i) == '0) ||
-                           (pick_q == vl_i - vl_t'(1));
+  assign src_beat_end    = (OffsetW'((pick_q + vl_t'(1)) << instr_i.sew) == '0) ||
+                           (pick_q == instr_i.vl - vl_t'(1));
 
   assign pick_step = compress_run && packing_q && src_valid_i &&
                      (!(selected && beat_full) || (wr_ready_i && aux_valid_i));
@@ -349,15 +339,15 @@ module ncv_perm_gather
     compress_data   = asm_q;
     compress_poison = asm_poison_q;
     for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      automatic vl_t slot = vl_t'(byte_idx) >> sew_i;
+      automatic vl_t slot = vl_t'(byte_idx) >> instr_i.sew;
       if (packing_q) begin
-        if (selected && (PosW'(byte_idx >> sew_i) == compress_pos)) begin
+        if (selected && (PosW'(byte_idx >> instr_i.sew) == compress_pos)) begin
           compress_data[8*byte_idx+:8] = xbar_data[8*byte_idx+:8];
           compress_poison[byte_idx]    = xbar_poison[byte_idx];
         end
       end else if (slot >= packed_in_beat) begin
-        compress_data[8*byte_idx+:8] = vta_i ? 8'hff : aux_i.data[8*byte_idx+:8];
-        compress_poison[byte_idx]    = !vta_i && aux_i.poison[byte_idx/LaneBytes];
+        compress_data[8*byte_idx+:8] = instr_i.vta ? 8'hff : aux_i.data[8*byte_idx+:8];
+        compress_poison[byte_idx]    = !instr_i.vta && aux_i.poison[byte_idx/LaneBytes];
       end
     end
   end
@@ -379,7 +369,7 @@ module ncv_perm_gather
   logic                  gather_write;
 
   assign gather_out   = active_i && started_q && !is_compress && !out_done_q;
-  assign out_has_body = beat_has_body(out_beat_q, sew_i, vl_i, vstart_i);
+  assign out_has_body = beat_has_body(out_beat_q, instr_i.sew, instr_i.vl, instr_i.vstart);
   assign base_data    = loaded_q ? asm_q : background;
   assign base_poison  = loaded_q ? asm_poison_q : background_poison;
   assign place_offset = is_compress ? compress_offset : info_out.offset;
@@ -387,15 +377,15 @@ module ncv_perm_gather
 
   always_comb begin
     for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      elem_bytes[byte_idx] = (PosW'(byte_idx >> sew_i) == place_pos);
+      elem_bytes[byte_idx] = (PosW'(byte_idx >> instr_i.sew) == place_pos);
     end
   end
 
   // Old beat first when the old value is needed, then one element per cycle
-  assign load_step  = gather_out && vd_read_i && !loaded_q && src_valid_i &&
+  assign load_step  = gather_out && instr_i.vd_read && !loaded_q && src_valid_i &&
                       (out_has_body || wr_ready_i);
-  assign empty_step = gather_out && !vd_read_i && !out_has_body && wr_ready_i;
-  assign place_step = gather_out && out_has_body && (loaded_q || !vd_read_i) && info_valid &&
+  assign empty_step = gather_out && !instr_i.vd_read && !out_has_body && wr_ready_i;
+  assign place_step = gather_out && out_has_body && (loaded_q || !instr_i.vd_read) && info_valid &&
                       ((info_out.kind != KindRead) || src_valid_i) &&
                       (!info_out.beat_end || wr_ready_i);
   assign gather_write = (load_step && !out_has_body) || empty_step ||
@@ -417,7 +407,7 @@ module ncv_perm_gather
             merged_poison[byte_idx]    = 1'b0;
           end
           default: begin
-            if (vma_i) begin
+            if (instr_i.vma) begin
               merged_data[8*byte_idx+:8] = 8'hff;
               merged_poison[byte_idx]    = 1'b0;
             end
@@ -471,7 +461,7 @@ module ncv_perm_gather
         if (selected && beat_full) begin
           out_beat_q <= out_beat_q + 1'b1;
         end
-        if (pick_q == vl_i - vl_t'(1)) begin
+        if (pick_q == instr_i.vl - vl_t'(1)) begin
           packing_q <= 1'b0;
           if (selected && beat_full && (out_beat_q == last_beat_i)) begin
             out_done_q <= 1'b1;
@@ -505,14 +495,14 @@ module ncv_perm_gather
   assign src_ready_o = is_compress ? (pick_step && src_beat_end) :
                        (load_step || (place_step && (info_out.kind == KindRead)));
   assign aux_ready_o = is_compress ? compress_write :
-                       (elem_step && !use_scalar_i && index_beat_end);
+                       (elem_step && !instr_i.use_scalar && index_beat_end);
 
   always_comb begin
     wr_valid_o  = is_compress ? compress_write : gather_write;
-    wr_o.preg   = vd_preg_i[out_beat_q[BeatIdxW-1:1]];
+    wr_o.preg   = instr_i.vd_preg[out_beat_q[BeatIdxW-1:1]];
     wr_o.beat   = out_beat_q[0];
     wr_o.data   = merged_data;
-    wr_o.rob_id = rob_id_i;
+    wr_o.rob_id = instr_i.rob_id;
     wr_o.last   = (out_beat_q == last_beat_i);
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       wr_o.poison[lane] = |merged_poison[lane*LaneBytes+:LaneBytes];
@@ -532,7 +522,7 @@ module ncv_perm_gather
 
   compress_vstart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active_i && is_compress |-> vstart_i == '0);
+                   active_i && is_compress |-> instr_i.vstart == '0);
 
   queue_drained_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> info_count == '0);

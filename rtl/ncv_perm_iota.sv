@@ -1,24 +1,55 @@
 // ============================================================================
 // ncv_perm_iota.sv
-// Prefix count and element index for one beat
+// viota and vid values for one beat
 // ============================================================================
 
 module ncv_perm_iota
   import ncv_pkg::*;
+  import ncv_perm_pkg::*;
 (
-    input  logic                     index_i,
-    input  eew_e                     sew_i,
-    input  vl_t                      first_elem_i,
-    input  vl_t                      vl_i,
-    input  logic  [MaxBeatElems-1:0] bits_i,
-    input  logic  [MaxBeatElems-1:0] active_i,
-    input  vl_t                      count_i,
-    output beat_t                    data_o,
-    output vl_t                      count_o
+    input  perm_op_e               op_i,
+    // Instruction fields, some unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  perm_instr_t            instr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  beat_idx_t              beat_i,
+    input  beat_idx_t              last_beat_i,
+    input  logic        [Vlen-1:0] mask_i,
+    input  vrf_rd_rsp_t            src_i,
+    input  vl_t                    count_i,
+    output logic                   src_pop_o,
+    output logic                   src_poison_o,
+    output beat_t                  data_o,
+    output vl_t                    count_o
 );
 
   localparam int unsigned Slots = MaxBeatElems;
   localparam int unsigned SlotsLog = $clog2(Slots);
+
+  // --------------------------------------------------------------------------
+  // Source bits
+  // --------------------------------------------------------------------------
+
+  // Element g * E of viota.m sits at bit g * E of the mask, and E source
+  // bits are taken from the mask beat at the head of the stream.
+  logic             index;
+  vl_t              first_elem;
+  logic [      7:0] bit_offset;
+  logic [Slots-1:0] bits;
+  logic [Slots-1:0] active;
+  logic             src_used;
+
+  always_comb begin
+    index = (op_i == PermId);
+    first_elem = vl_t'(beat_i) << (3'd5 - 3'(instr_i.sew));
+    bit_offset = first_elem[7:0];
+    bits = Slots'(src_i.data >> bit_offset);
+    active = instr_i.masked ? Slots'(mask_i >> first_elem) : '1;
+    src_used = (op_i == PermIota) && (first_elem < instr_i.vl);
+    src_pop_o    = (op_i == PermIota) &&
+                   ((8'(bit_offset + (8'd32 >> instr_i.sew)) == 8'd0) || (beat_i == last_beat_i));
+    src_poison_o = src_used && src_i.poison[bit_offset[7:6]];
+  end
 
   // --------------------------------------------------------------------------
   // Counted bits
@@ -28,8 +59,9 @@ module ncv_perm_iota
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      automatic vl_t elem = first_elem_i + vl_t'(slot);
-      counted[slot] = bits_i[slot] && active_i[slot] && (elem < vl_i) && (slot < (Slots >> sew_i));
+      automatic vl_t elem = first_elem + vl_t'(slot);
+      counted[slot] = bits[slot] && active[slot] && (elem < instr_i.vl) &&
+                      (slot < (Slots >> instr_i.sew));
     end
   end
 
@@ -56,8 +88,8 @@ module ncv_perm_iota
     end
 
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (index_i) begin
-        value[slot] = first_elem_i + vl_t'(slot);
+      if (index) begin
+        value[slot] = first_elem + vl_t'(slot);
       end else if (slot == 0) begin
         value[slot] = count_i;
       end else begin
@@ -76,7 +108,7 @@ module ncv_perm_iota
   // at SEW 8.
   always_comb begin
     data_o = '0;
-    unique case (sew_i)
+    unique case (instr_i.sew)
       Ew8: begin
         for (int unsigned slot = 0; slot < BeatBytes; slot++) begin
           data_o[8*slot+:8] = value[slot][7:0];

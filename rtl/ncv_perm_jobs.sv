@@ -83,7 +83,8 @@ module ncv_perm_jobs
     group_regs = emul_nregs(uop_i.uop.lmul);
     uop_reduction = op inside {PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu,
                                PermRedmin, PermRedmaxu, PermRedmax, PermWredsumu,
-                               PermWredsum};
+                               PermWredsum, PermFredusum, PermFredosum, PermFredmin,
+                               PermFredmax, PermFwredusum, PermFwredosum};
     uop_to_scalar = op inside {PermMvXS, PermFmvFS};
     uop_to_vector = op inside {PermMvSX, PermFmvSF};
     uop_up = op inside {PermSlideup, PermSlide1up, PermFslide1up};
@@ -153,7 +154,7 @@ module ncv_perm_jobs
   assign to_vector_o  = uop_to_vector;
   assign mask_bits_o  = uop_mask_bits;
   assign iota_o       = uop_iota;
-  assign gather_o     = uop_gather;
+  assign gather_o     = uop_gather || uop_compress;
   assign loads_mask_o = uop_loads_mask;
 
   // --------------------------------------------------------------------------

@@ -5,27 +5,28 @@
 
 module ncv_perm_mask
   import ncv_pkg::*;
+  import ncv_perm_pkg::*;
 (
-    input  perm_op_e         op_i,
-    input  logic             half_i,
-    input  vl_t              vl_i,
-    input  elem_idx_t        vstart_i,
-    input  logic             masked_i,
-    input  logic             vma_i,
-    input  beat_t            src_i,
-    input  lane_mask_t       src_poison_i,
-    input  beat_t            other_i,
-    input  lane_mask_t       other_poison_i,
-    input  beat_t            old_i,
-    input  lane_mask_t       old_poison_i,
-    input  logic             found_i,
-    output beat_t            data_o,
-    output lane_mask_t       poison_o,
-    output logic             consumed_poison_o,
-    output logic             found_o,
-    output logic       [8:0] count_o,
-    output logic             first_valid_o,
-    output logic       [7:0] first_index_o
+    input  perm_op_e                     op_i,
+    input  logic                         half_i,
+    // Instruction fields, some unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  perm_instr_t                  instr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  beat_t                        src_i,
+    input  lane_mask_t                   src_poison_i,
+    input  logic        [      Vlen-1:0] mask_i,
+    input  logic        [2*NumLanes-1:0] mask_poison_i,
+    input  beat_t                        old_i,
+    input  lane_mask_t                   old_poison_i,
+    input  logic                         found_i,
+    output beat_t                        data_o,
+    output lane_mask_t                   poison_o,
+    output logic                         consumed_poison_o,
+    output logic                         found_o,
+    output logic        [           8:0] count_o,
+    output logic                         first_valid_o,
+    output logic        [           7:0] first_index_o
 );
 
   localparam int unsigned BeatBitsLog = $clog2(BeatBits);
@@ -34,31 +35,37 @@ module ncv_perm_mask
   // Element classes
   // --------------------------------------------------------------------------
 
-  beat_t body;
-  beat_t active;
-  beat_t effective;
-  beat_t logic_result;
+  beat_t      other;
+  lane_mask_t other_poison;
+  beat_t      body;
+  beat_t      active;
+  beat_t      effective;
+  beat_t      logic_result;
 
   always_comb begin
     for (int unsigned bit_idx = 0; bit_idx < BeatBits; bit_idx++) begin
       automatic vl_t elem = vl_t'({half_i, BeatBitsLog'(bit_idx)});
-      body[bit_idx] = (elem >= vl_t'(vstart_i)) && (elem < vl_i);
+      body[bit_idx] = (elem >= vl_t'(instr_i.vstart)) && (elem < instr_i.vl);
     end
   end
 
-  assign active    = masked_i ? other_i : '1;
+  // Half of the mask register, or of vs1 for the mask logical ops
+  assign other = half_i ? mask_i[Vlen-1:BeatBits] : mask_i[BeatBits-1:0];
+  assign other_poison = half_i ? mask_poison_i[2*NumLanes-1:NumLanes] : mask_poison_i[NumLanes-1:0];
+
+  assign active = instr_i.masked ? other : '1;
   assign effective = src_i & active & body;
 
   always_comb begin
     unique case (op_i)
-      PermMand:  logic_result = src_i & other_i;
-      PermMnand: logic_result = ~(src_i & other_i);
-      PermMandn: logic_result = src_i & ~other_i;
-      PermMxor:  logic_result = src_i ^ other_i;
-      PermMor:   logic_result = src_i | other_i;
-      PermMnor:  logic_result = ~(src_i | other_i);
-      PermMorn:  logic_result = src_i | ~other_i;
-      default:   logic_result = ~(src_i ^ other_i);
+      PermMand:  logic_result = src_i & other;
+      PermMnand: logic_result = ~(src_i & other);
+      PermMandn: logic_result = src_i & ~other;
+      PermMxor:  logic_result = src_i ^ other;
+      PermMor:   logic_result = src_i | other;
+      PermMnor:  logic_result = ~(src_i | other);
+      PermMorn:  logic_result = src_i | ~other;
+      default:   logic_result = ~(src_i ^ other);
     endcase
   end
 
@@ -111,16 +118,16 @@ module ncv_perm_mask
     endcase
   end
 
-  assign inactive_value = vma_i ? '1 : old_i;
+  assign inactive_value = instr_i.vma ? '1 : old_i;
 
   // Bits below vstart keep the old value, and the tail is always written
   // with ones.
   always_comb begin
     for (int unsigned bit_idx = 0; bit_idx < BeatBits; bit_idx++) begin
       automatic vl_t elem = vl_t'({half_i, BeatBitsLog'(bit_idx)});
-      if (elem < vl_t'(vstart_i)) begin
+      if (elem < vl_t'(instr_i.vstart)) begin
         data_o[bit_idx] = old_i[bit_idx];
-      end else if (elem >= vl_i) begin
+      end else if (elem >= instr_i.vl) begin
         data_o[bit_idx] = 1'b1;
       end else if (!active[bit_idx]) begin
         data_o[bit_idx] = inactive_value[bit_idx];
@@ -147,7 +154,8 @@ module ncv_perm_mask
   always_comb begin
     for (int unsigned bit_idx = 0; bit_idx < BeatBits; bit_idx++) begin
       automatic vl_t elem = vl_t'({half_i, BeatBitsLog'(bit_idx)});
-      from_old[bit_idx] = (elem < vl_t'(vstart_i)) || (body[bit_idx] && !active[bit_idx] && !vma_i);
+      from_old[bit_idx] = (elem < vl_t'(instr_i.vstart)) ||
+                          (body[bit_idx] && !active[bit_idx] && !instr_i.vma);
     end
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       body_lanes[lane] = |body[lane*LaneBits+:LaneBits];
@@ -157,8 +165,8 @@ module ncv_perm_mask
 
   always_comb begin
     used_poison = body_lanes & src_poison_i;
-    if (masked_i || !is_scan) begin
-      used_poison = used_poison | (body_lanes & other_poison_i);
+    if (instr_i.masked || !is_scan) begin
+      used_poison = used_poison | (body_lanes & other_poison);
     end
   end
 

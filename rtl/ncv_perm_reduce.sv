@@ -38,7 +38,7 @@ module ncv_perm_reduce
   beat_t          alu_a;
   beat_t          alu_b;
 
-  assign widening   = op_i inside {PermWredsumu, PermWredsum};
+  assign widening   = op_i inside {PermWredsumu, PermWredsum, PermFwredusum, PermFwredosum};
   assign acc_eew    = widening ? eew_e'(sew_i + 2'd1) : sew_i;
   assign red_signed = (op_i == PermWredsum);
   assign alu_op     = widening ? PermRedsum : op_i;

@@ -114,9 +114,15 @@ package perm_model_pkg;
                       PermMxnor};
   endfunction
 
+  function automatic logic is_fp_reduction(perm_op_e op);
+    return op inside {PermFredusum, PermFredosum, PermFredmin, PermFredmax, PermFwredusum,
+                      PermFwredosum};
+  endfunction
+
   function automatic logic is_reduction(perm_op_e op);
-    return op inside {PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu, PermRedmin,
-                      PermRedmaxu, PermRedmax, PermWredsumu, PermWredsum};
+    return is_fp_reduction(op) ||
+        (op inside {PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu, PermRedmin,
+                    PermRedmaxu, PermRedmax, PermWredsumu, PermWredsum});
   endfunction
 
   // Destination written as a single mask register
@@ -138,6 +144,23 @@ package perm_model_pkg;
   // --------------------------------------------------------------------------
   // Reference execution
   // --------------------------------------------------------------------------
+
+  // FP reductions take element 0 from the SoftFloat case file. The rest of
+  // the register is tail.
+  function automatic result_t fp_reduction_result(
+      const ref vreg_t vrf[NumRegs], const ref inst_t inst, input logic [63:0] element0);
+    result_t result;
+    int      accb = (inst.op inside {PermFwredusum, PermFwredosum}) ? 8 : inst.sew_bytes;
+    result.nregs        = 1;
+    result.scalar_valid = 1'b0;
+    result.scalar       = '0;
+    for (int r = 0; r < MaxGroup; r++) result.regs[r] = (r == 0) ? vrf[inst.vd_old] : '0;
+    set_elem(result.regs, accb, 0, truncate(element0, accb));
+    if (inst.vta) begin
+      for (int i = 1; i < RegBytes / accb; i++) set_elem(result.regs, accb, i, truncate('1, accb));
+    end
+    return result;
+  endfunction
 
   function automatic result_t execute(const ref vreg_t vrf[NumRegs], const ref inst_t inst);
     result_t        result;

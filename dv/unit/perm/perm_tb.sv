@@ -258,6 +258,124 @@ module perm_tb;
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // FP reduction cases
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    perm_op_e    op;
+    int          sew_bytes;
+    int          lmul_code;
+    int          vl;
+    logic        masked;
+    logic        vta;
+    logic [2:0]  frm;
+    logic [63:0] vs1;
+    fflags_t     flags;
+    logic [63:0] result;
+    vreg_t       v0;
+    vreg_t       vs2[MaxGroup];
+  } fred_case_t;
+
+  fred_case_t fred_cases[$];
+
+  task automatic load_fred_cases(string path);
+    int         file;
+    int         fields;
+    string      name;
+    int         sew;
+    fred_case_t entry;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    while (!$feof(
+        file
+    )) begin
+      fields = $fscanf(
+          file,
+          "%s %d %d %d %d %d %d %h %h %h %h",
+          name,
+          sew,
+          entry.lmul_code,
+          entry.vl,
+          entry.masked,
+          entry.vta,
+          entry.frm,
+          entry.vs1,
+          entry.flags,
+          entry.result,
+          entry.v0
+      );
+      if (fields <= 0) break;
+      if (fields != 11) $fatal(1, "%s: unparsed record after %0d", path, fred_cases.size());
+      case (name)
+        "Fredusum":  entry.op = PermFredusum;
+        "Fredosum":  entry.op = PermFredosum;
+        "Fredmin":   entry.op = PermFredmin;
+        "Fredmax":   entry.op = PermFredmax;
+        "Fwredusum": entry.op = PermFwredusum;
+        "Fwredosum": entry.op = PermFwredosum;
+        default:     $fatal(1, "%s: unknown op %s", path, name);
+      endcase
+      entry.sew_bytes = sew / 8;
+      for (int r = 0; r < MaxGroup; r++) entry.vs2[r] = '0;
+      for (int r = 0; r < group_regs(entry.lmul_code); r++) begin
+        if ($fscanf(file, " %h", entry.vs2[r]) != 1) begin
+          $fatal(1, "%s: short record %0d", path, fred_cases.size());
+        end
+      end
+      fred_cases.push_back(entry);
+    end
+    $fclose(file);
+  endtask
+
+  // Registers and micro-op of one case, on top of the random register file
+  task automatic make_fred_instruction(output inst_t inst, output ruop_t u, input rob_id_t rob_id,
+                                       const ref fred_case_t entry);
+    int accb = (entry.op inside {PermFwredusum, PermFwredosum}) ? 8 : entry.sew_bytes;
+    inst.op         = entry.op;
+    inst.sew_bytes  = entry.sew_bytes;
+    inst.lmul_code  = entry.lmul_code;
+    inst.vl         = entry.vl;
+    inst.vstart     = 0;
+    inst.masked     = entry.masked;
+    inst.vta        = entry.vta;
+    inst.vma        = 1'($urandom % 2);
+    inst.use_scalar = 1'b0;
+    inst.scalar     = '0;
+    inst.vs1        = BaseVs1;
+    inst.vs2        = BaseVs2;
+    inst.vd_old     = BaseOld;
+    inst.v0         = BaseV0;
+    for (int r = 0; r < group_regs(entry.lmul_code); r++) vrf[BaseVs2+r] = entry.vs2[r];
+    vrf[BaseV0] = entry.v0;
+    for (int byte_idx = 0; byte_idx < accb; byte_idx++) begin
+      vrf[BaseVs1][8*byte_idx+:8] = entry.vs1[8*byte_idx+:8];
+    end
+
+    u = '0;
+    u.rob_id = rob_id;
+    u.uop.fu = FuPerm;
+    u.uop.op = op_t'(entry.op);
+    u.uop.sew = eew_e'($clog2(entry.sew_bytes));
+    u.uop.lmul = 3'(entry.lmul_code);
+    u.uop.vl = vl_t'(entry.vl);
+    u.uop.masked = entry.masked;
+    u.uop.vta = entry.vta;
+    u.uop.vma = inst.vma;
+    u.uop.frm = entry.frm;
+    u.uop.vd_write = 1'b1;
+    u.uop.vd_read = 1'b1;
+    u.uop.vs1.valid = 1'b1;
+    u.uop.vs1.eew = eew_e'($clog2(accb));
+    u.v0_preg = preg_t'(BaseV0);
+    for (int r = 0; r < MaxGroup; r++) begin
+      u.vs1_preg[r]    = preg_t'(BaseVs1 + r);
+      u.vs2_preg[r]    = preg_t'(BaseVs2 + r);
+      u.vd_old_preg[r] = preg_t'(BaseOld + r);
+      u.vd_preg[r]     = preg_t'(BaseNew + r);
+    end
+  endtask
+
   // Indices mostly in range, with VLMAX itself and values just past it
   task automatic bias_indices(const ref inst_t inst);
     int    width = (inst.op == PermRgatherei16) ? 2 : inst.sew_bytes;
@@ -308,7 +426,15 @@ module perm_tb;
   int last_base;
   int status_base;
 
-  task automatic check(const ref inst_t inst, const ref result_t want);
+  // The first failed check ends the run, so that a broken unit cannot run
+  // into the wall-clock limit one timeout at a time
+  task automatic fail(string text);
+    errors++;
+    $display("FAIL %s", text);
+    $fatal(1, "perm_tb failed after %0d passed checks", passed);
+  endtask
+
+  task automatic check(const ref inst_t inst, const ref result_t want, input fflags_t flags);
     int   bad = 0;
     int   total_writes = scalar_only(inst.op) ? 0 : want.nregs * BeatsPerReg;
     logic writes_expected = total_writes != 0;
@@ -323,6 +449,10 @@ module perm_tb;
     if (status_seen.exc) begin
       bad++;
       $display("  unexpected exception cause %0d", status_seen.cause);
+    end
+    if (status_seen.fflags !== flags) begin
+      bad++;
+      $display("  fflags expected %h seen %h", flags, status_seen.fflags);
     end
     if (want.scalar_valid && (!status_seen.scalar_valid || status_seen.scalar != want.scalar)) begin
       bad++;
@@ -360,8 +490,7 @@ module perm_tb;
       end
     end
     if (bad != 0) begin
-      errors++;
-      $display("FAIL %s", describe(inst));
+      fail(describe(inst));
     end else begin
       passed++;
     end
@@ -432,6 +561,14 @@ module perm_tb;
       op_list.push_back(PermWredsumu);
       op_list.push_back(PermWredsum);
     end
+    if (group == "fred") begin
+      string dir;
+      if (!$value$plusargs("cases=%s", dir)) $fatal(1, "+cases=<folder> is required");
+      load_fred_cases({dir, "/perm_fred.txt"});
+      if (fred_cases.size() == 0) $fatal(1, "no FP reduction cases read");
+      if (!$value$plusargs("count=%d", count)) count = fred_cases.size();
+      op_list.push_back(PermFredusum);
+    end
     if (op_list.size() == 0) $fatal(1, "unknown op group %s", group);
 
     uop_valid  = 1'b0;
@@ -449,15 +586,24 @@ module perm_tb;
       automatic int   cycles = 0;
       automatic int   flush_at = -1;
       automatic logic hit = 1'b0;
+      fflags_t        fp_flags;
 
       for (int r = 0; r < NumRegs; r++) begin
         for (int w = 0; w < RegBytes / 4; w++) vrf[r][32*w+:32] = $urandom;
         for (int b = 0; b < BeatsPerReg; b++) writes[r][b] = 0;
       end
-      rob_id = rob_id + 1'b1;
-      make_instruction(inst, u, rob_id);
-      if (inst.op inside {PermRgather, PermRgatherei16}) bias_indices(inst);
-      want = execute(vrf, inst);
+      rob_id   = rob_id + 1'b1;
+      fp_flags = '0;
+      if (group == "fred") begin
+        automatic fred_case_t entry = fred_cases[test%fred_cases.size()];
+        make_fred_instruction(inst, u, rob_id, entry);
+        want     = fp_reduction_result(vrf, inst, entry.result);
+        fp_flags = entry.flags;
+      end else begin
+        make_instruction(inst, u, rob_id);
+        if (inst.op inside {PermRgather, PermRgatherei16}) bias_indices(inst);
+        want = execute(vrf, inst);
+      end
       op_runs[inst.op]++;
 
       if (($urandom % 100) < flush_pct) flush_at = int'($urandom % 60);
@@ -487,9 +633,14 @@ module perm_tb;
           dead_base  = dead_events;
           repeat (8) @(negedge clk);
           if (dead_events != dead_base || !uop_ready) begin
-            errors++;
-            $display("FAIL flush: %0d events after the flush, ready %0d, %s",
-                     dead_events - dead_base, uop_ready, describe(inst));
+            fail($sformatf(
+                 "flush: %0d events after the flush, ready %0d, %s",
+                 dead_events - dead_base,
+                 uop_ready,
+                 describe(
+                     inst
+                 )
+                 ));
           end
           dead_valid = 1'b0;
           break;
@@ -503,9 +654,7 @@ module perm_tb;
         flush = '0;
         cycles++;
         if (cycles > TimeoutCycles) begin
-          errors++;
-          $display("FAIL timeout %s", describe(inst));
-          $finish;
+          fail($sformatf("timeout %s", describe(inst)));
         end
       end
 
@@ -516,7 +665,7 @@ module perm_tb;
       op_cycles[inst.op] += cycles;
       op_elems[inst.op] += inst.vl;
       repeat (2) @(negedge clk);
-      check(inst, want);
+      check(inst, want, fp_flags);
     end
 
     // Cycles from acceptance to status, per element of vl
