@@ -34,7 +34,6 @@ module ncv_fpu_prep
     output logic       [BeatBits/16-1:0] take_ones_o,
     output logic       [            7:0] mask_old_o,
     output lane_mask_t                   poison_o,
-    output elem_idx_t                    poison_elem_o,
 
     // Destination beat
     output logic  write_o,
@@ -276,10 +275,9 @@ module ncv_fpu_prep
   // Without pairs both halves of a lane belong to one element. A mask
   // destination has an agnostic tail whatever vta says, and vfmerge takes
   // every body element whatever its mask bit.
-  logic [NumSlots-1:0]            slot_body;
-  logic [NumSlots-1:0][ElemW-1:0] slot_element;
-  logic [NumSlots-1:0]            slot_poison;
-  logic [         1:0]            mask_old_lane;
+  logic [NumSlots-1:0] slot_body;
+  logic [NumSlots-1:0] slot_poison;
+  logic [         1:0] mask_old_lane;
 
   assign mask_old_lane = pair_o ? {1'b0, beat_i.egrp[BeatIdxW-1]} : 2'd0;
 
@@ -293,7 +291,6 @@ module ncv_fpu_prep
 
     assign position = pair_o ? 3'(slot) : 3'(slot / 2);
     assign element = pair_o ? vl_t'({beat_i.egrp, position}) : vl_t'({beat_i.egrp, position[1:0]});
-    assign slot_element[slot] = ElemW'(element);
     assign slot_body[slot] = (element >= vl_t'(ctrl.vstart)) && (element < ctrl.vl);
     assign mask_on = !ctrl.masked || beat_i.mask[5'(position)];
 
@@ -344,15 +341,6 @@ module ncv_fpu_prep
         poison_o[2*beat_i.egrp[0]+slot/4] = poison_o[2*beat_i.egrp[0]+slot/4] || slot_poison[slot];
       end else begin
         poison_o[slot/2] = poison_o[slot/2] || slot_poison[slot];
-      end
-    end
-  end
-
-  always_comb begin
-    poison_elem_o = '0;
-    for (int slot = NumSlots - 1; slot >= 0; slot--) begin
-      if (slot_poison[slot]) begin
-        poison_elem_o = slot_element[slot];
       end
     end
   end

@@ -79,6 +79,8 @@ module ncv_issue
 
   preg_vec_t written0;
   preg_vec_t written1;
+  preg_vec_t stored0;
+  preg_vec_t stored1;
   preg_vec_t issued;
 
   preg_vec_t issued_set;
@@ -91,6 +93,8 @@ module ncv_issue
       .issued_set_i(issued_set),
       .written0_o  (written0),
       .written1_o  (written1),
+      .stored0_o   (stored0),
+      .stored1_o   (stored1),
       .issued_o    (issued)
   );
 
@@ -136,7 +140,9 @@ module ncv_issue
     localparam bit Streamed = queue == QueueInt || queue == QueueMulFp;
 
     // Streamed entries need an issued producer for every source register
-    // and beat 0 of each stream. The others need every source beat written.
+    // and beat 0 of each stream. The others need every source beat stored,
+    // one cycle after its broadcast, which keeps the write-back ports off
+    // the permutation and address unit hand-off.
     ncv_issue_queue #(
         .Entries    (QueueEntries),
         .InOrder    (queue == QueueLdSt),
@@ -149,7 +155,7 @@ module ncv_issue
         .entry_i       (new_entry),
         .ready_o       (queue_ready_o[queue]),
         .flush_i       (flush_i),
-        .source_ready_i(Streamed ? issued : (written0 & written1)),
+        .source_ready_i(Streamed ? issued : (stored0 & stored1)),
         .first_ready_i (written0),
         .incomplete_i  (~(written0 & written1)),
         .pipe_avail_i  (pipe_avail[queue]),
@@ -211,18 +217,25 @@ module ncv_issue
   assign seq_beat_ready[PipeMul] = mul_beat_ready_i;
   assign seq_beat_ready[PipeFpu] = fpu_beat_ready_i;
 
+  // The sources of an element group share a bank. The FPU streams hold six
+  // beats so that each can lead the next by the beat that puts it on its
+  // own bank, which four beats and two reads in flight do not allow.
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_seq
     localparam int unsigned Port = pipe * PortsPerPipe;
+    localparam int unsigned Depth = (pipe == PipeFpu) ? 6 : 4;
 
-    ncv_issue_seq u_seq (
+    ncv_issue_seq #(
+        .StreamDepth(Depth)
+    ) u_seq (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .in_valid_i    (seq_in_valid[pipe]),
         .in_ready_o    (seq_ready[pipe]),
         .in_instr_i    (seq_in[pipe]),
         .flush_i       (flush_i),
-        .written0_i    (written0),
-        .written1_i    (written1),
+        .stored0_i     (stored0),
+        .stored1_i     (stored1),
+        .wb_i          (vrf_wb_i),
         .rd_valid_o    (vrf_rd_valid_o[Port+:PortsPerPipe]),
         .rd_req_o      (vrf_rd_req_o[Port+:PortsPerPipe]),
         .rd_gnt_i      (vrf_rd_gnt_i[Port+:PortsPerPipe]),
@@ -252,8 +265,9 @@ module ncv_issue
       .push_desc_i   (store_desc(cand[QueueLdSt].ruop)),
       .ready_o       (store_ready),
       .flush_i       (flush_i),
-      .written0_i    (written0),
-      .written1_i    (written1),
+      .stored0_i     (stored0),
+      .stored1_i     (stored1),
+      .wb_i          (vrf_wb_i),
       .rd_valid_o    (vrf_rd_valid_o[VrfRdStore]),
       .rd_req_o      (vrf_rd_req_o[VrfRdStore]),
       .rd_gnt_i      (vrf_rd_gnt_i[VrfRdStore]),
@@ -281,6 +295,14 @@ module ncv_issue
 
   assert property (take[QueueLdSt] && cand[QueueLdSt].pipe |-> store_ready)
   else $error("store handed to the AGU without store-data room");
+
+  // Checked against the decoded scoreboard, which the streams do not use
+  for (genvar port = 0; port < NumIssueRdPorts; port++) begin : g_read_checks
+    assert property (vrf_rd_valid_o[port] |->
+                     (vrf_rd_req_o[port].beat ? written1[vrf_rd_req_o[port].preg] :
+                                                written0[vrf_rd_req_o[port].preg]))
+    else $error("read requested for an unwritten beat");
+  end
 `endif
 
 endmodule

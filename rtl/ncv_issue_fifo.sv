@@ -44,27 +44,47 @@ module ncv_issue_fifo #(
   // Holes at the head and the tail
   // --------------------------------------------------------------------------
 
+  // Pointers wrap at Depth, which need not be a power of two. A step never
+  // exceeds Depth, so one correction is enough.
+  function automatic logic [PtrW-1:0] ptr_add(logic [PtrW-1:0] ptr, logic [CntW-1:0] step);
+    logic [CntW:0] sum;
+    sum = (CntW + 1)'(ptr) + (CntW + 1)'(step);
+    if (sum >= (CntW + 1)'(Depth)) sum = sum - (CntW + 1)'(Depth);
+    return PtrW'(sum);
+  endfunction
+
+  function automatic logic [PtrW-1:0] ptr_sub(logic [PtrW-1:0] ptr, logic [CntW-1:0] step);
+    logic [CntW:0] diff;
+    diff = (CntW + 1)'(ptr) - (CntW + 1)'(step);
+    if (diff[CntW]) diff = diff + (CntW + 1)'(Depth);
+    return PtrW'(diff);
+  endfunction
+
   always_comb begin
     any_live = 1'b0;
     lead     = count_q;
     trail    = '0;
     for (int offset = Depth - 1; offset >= 0; offset--) begin
-      if (CntW'(offset) < count_q && live_q[PtrW'(rd_q+PtrW'(offset))]) begin
+      if (CntW'(offset) < count_q && live_q[ptr_add(rd_q, CntW'(offset))]) begin
         lead = CntW'(offset);
       end
     end
     for (int offset = 0; offset < Depth; offset++) begin
-      if (CntW'(offset) < count_q && live_q[PtrW'(rd_q+PtrW'(offset))]) begin
+      if (CntW'(offset) < count_q && live_q[ptr_add(rd_q, CntW'(offset))]) begin
         any_live = 1'b1;
         trail    = count_q - CntW'(offset) - CntW'(1);
       end
     end
   end
 
-  assign head_idx     = PtrW'(rd_q + PtrW'(lead));
-  assign wr_idx       = PtrW'(wr_q - PtrW'(trail));
+  assign head_idx     = ptr_add(rd_q, lead);
+  assign wr_idx       = ptr_sub(wr_q, trail);
   assign head_valid_o = any_live || (FallThrough && push_i);
-  assign head_o       = any_live ? mem_q[head_idx] : push_data_i;
+
+  // Without fall-through the head never shows the push data, even while the
+  // FIFO is empty, which keeps the push side off every path from the head.
+  assign head_o       = (FallThrough && !any_live) ? push_data_i : mem_q[head_idx];
+
   assign count_o      = count_q;
   assign entries_o    = mem_q;
 
@@ -83,8 +103,8 @@ module ncv_issue_fifo #(
       count_q <= '0;
       live_q  <= '0;
     end else begin
-      rd_q <= rd_q + PtrW'(lead) + PtrW'(pop_mem);
-      wr_q <= wr_idx + PtrW'(store);
+      rd_q <= ptr_add(head_idx, CntW'(pop_mem));
+      wr_q <= ptr_add(wr_idx, CntW'(store));
       count_q <= count_q - lead - trail - CntW'(pop_mem) + CntW'(store);
       live_q  <= live_q & ~discard_i & ~((pop_mem ? Depth'(1) : '0) << head_idx) |
                  ((store ? Depth'(1) : '0) << wr_idx);
@@ -104,8 +124,8 @@ module ncv_issue_fifo #(
   endclocking
   default disable iff (!rst_ni);
 
-  if (Depth != (1 << PtrW)) begin : g_depth_check
-    $error("ncv_issue_fifo: Depth must be a power of two");
+  if (Depth < 2) begin : g_depth_check
+    $error("ncv_issue_fifo: Depth must be at least two");
   end
 
   assert property (count_q <= CntW'(Depth))

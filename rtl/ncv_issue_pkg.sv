@@ -224,6 +224,16 @@ package ncv_issue_pkg;
     return vec;
   endfunction
 
+  // A beat is written once it is stored or broadcast in this cycle. Only
+  // bank {preg[0], beat} can broadcast it, so one compare replaces the decode
+  // of every broadcast and keeps the write-back ports off the wide mux.
+  function automatic logic beat_written(preg_vec_t stored0, preg_vec_t stored1,
+                                        vrf_wb_t [NumBanks-1:0] wb, preg_t preg, logic beat);
+    vrf_wb_t bank_wb;
+    bank_wb = wb[{preg[0], beat}];
+    return (beat ? stored1[preg] : stored0[preg]) || (bank_wb.valid && bank_wb.preg == preg);
+  endfunction
+
   function automatic preg_vec_t dest_vec(ruop_t ruop);
     if (!ruop.uop.vd_write) return '0;
     return group_vec(ruop.vd_preg, vd_group_nregs(ruop.uop));

@@ -16,6 +16,8 @@ module ncv_issue_scoreboard
 
     output preg_vec_t written0_o,
     output preg_vec_t written1_o,
+    output preg_vec_t stored0_o,
+    output preg_vec_t stored1_o,
     output preg_vec_t issued_o
 );
 
@@ -31,7 +33,8 @@ module ncv_issue_scoreboard
   // --------------------------------------------------------------------------
 
   // A broadcast counts in its own cycle because the VRF write bypass serves
-  // a read granted in the cycle of the write.
+  // a read granted in the cycle of the write. The read streams take the
+  // stored bits and compare the broadcast themselves.
   always_comb begin
     wb_set0 = '0;
     wb_set1 = '0;
@@ -45,6 +48,8 @@ module ncv_issue_scoreboard
 
   assign written0_o = written0_q | wb_set0;
   assign written1_o = written1_q | wb_set1;
+  assign stored0_o  = written0_q;
+  assign stored1_o  = written1_q;
   assign issued_o   = issued_q;
 
 

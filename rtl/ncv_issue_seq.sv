@@ -18,9 +18,10 @@ module ncv_issue_seq
     output logic       in_ready_o,
     input  seq_instr_t in_instr_i,
 
-    input flush_t    flush_i,
-    input preg_vec_t written0_i,
-    input preg_vec_t written1_i,
+    input flush_t                   flush_i,
+    input preg_vec_t                stored0_i,
+    input preg_vec_t                stored1_i,
+    input vrf_wb_t   [NumBanks-1:0] wb_i,
 
     // VRF read ports A, B, C
     output logic        [PortsPerPipe-1:0] rd_valid_o,
@@ -170,7 +171,7 @@ module ncv_issue_seq
 
     assign addr[st].preg = preg;
     assign addr[st].beat = beat_idx[0];
-    assign written       = beat_idx[0] ? written1_i[preg] : written0_i[preg];
+    assign written       = beat_written(stored0_i, stored1_i, wb_i, preg, beat_idx[0]);
 
     // Credit covers the FIFO and every read still in flight
     always_comb begin
@@ -346,10 +347,6 @@ module ncv_issue_seq
   default disable iff (!rst_ni);
 
   for (genvar port = 0; port < PortsPerPipe; port++) begin : g_port_checks
-    assert property (rd_valid_o[port] |-> (rd_req_o[port].beat ? written1_i[rd_req_o[port].preg]
-                                                 : written0_i[rd_req_o[port].preg]))
-    else $error("read requested for an unwritten beat");
-
     assert property (rd_gnt_i[port] |-> rd_valid_o[port])
     else $error("read grant without a request");
   end

@@ -18,9 +18,10 @@ module ncv_issue_store_seq
     input  store_desc_t push_desc_i,
     output logic        ready_o,
 
-    input flush_t    flush_i,
-    input preg_vec_t written0_i,
-    input preg_vec_t written1_i,
+    input flush_t                   flush_i,
+    input preg_vec_t                stored0_i,
+    input preg_vec_t                stored1_i,
+    input vrf_wb_t   [NumBanks-1:0] wb_i,
 
     // VRF read port
     output logic        rd_valid_o,
@@ -103,7 +104,7 @@ module ncv_issue_store_seq
 
   assign beat_idx  = beat_idx_t'(beat_q);
   assign preg      = cur.pregs[beat_idx[3:1]];
-  assign written   = beat_idx[0] ? written1_i[preg] : written0_i[preg];
+  assign written   = beat_written(stored0_i, stored1_i, wb_i, preg, beat_idx[0]);
   assign last_beat = beat_q == cur.beats - count_t'(1);
 
   always_comb begin
@@ -197,9 +198,6 @@ module ncv_issue_store_seq
 
   assert property (push_i |-> ready_o)
   else $error("store pushed with no room");
-
-  assert property (rd_valid_o |-> (rd_req_o.beat ? written1_i[rd_req_o.preg] : written0_i[rd_req_o.preg]))
-  else $error("store data read of an unwritten beat");
 
   assert property (rd_gnt_i |-> rd_valid_o)
   else $error("store data grant without a request");

@@ -23,12 +23,12 @@ test-fpu-fma: $(FPU_BUILD)/Vtb_fpu_fma
 # ncv_fpu with whole instructions, backpressure, kills and a reset. The
 # fpu_unit_misc, fpu_unit_mixed and fpu_unit_divsqrt vectors come from
 # gen_fpu_unit_cases.py.
-FPU_UNIT_RTL := rtl/ncv_pkg.sv rtl/ncv_fpu_cvt_pkg.sv rtl/ncv_fpu_lzc.sv rtl/ncv_fpu_widen.sv \
+FPU_UNIT_RTL := rtl/ncv_pkg.sv rtl/ncv_fpu_cvt_pkg.sv rtl/ncv_fpu_pkg.sv rtl/ncv_fpu_lzc.sv rtl/ncv_fpu_widen.sv \
                 rtl/ncv_fpu_prep.sv $(filter-out rtl/ncv_fpu_lzc.sv,$(FPU_RTL)) \
                 rtl/ncv_fpu_misc_rec7.sv rtl/ncv_fpu_misc_rsqrt7.sv rtl/ncv_fpu_misc_elem.sv \
                 rtl/ncv_fpu_misc.sv rtl/ncv_fpu_cvt_slot.sv rtl/ncv_fpu_cvt.sv \
                 rtl/ncv_fpu_divsqrt_prep.sv rtl/ncv_fpu_divsqrt_step.sv rtl/ncv_fpu_divsqrt_round.sv \
-                rtl/ncv_fpu_divsqrt.sv rtl/ncv_fpu.sv
+                rtl/ncv_fpu_divsqrt.sv rtl/ncv_fpu_result.sv rtl/ncv_fpu.sv
 FPU_UNIT_CASES := $(sort $(wildcard dv/tests/cases/fpu_unit_*.txt))
 
 $(FPU_BUILD)/Vtb_fpu: $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv dv/unit/fpu/tb_fpu.cpp
