@@ -48,6 +48,38 @@ module ncv_ialu_alu_pipe
   } alu_meta_t;
 
   // --------------------------------------------------------------------------
+  // Operand register
+  // --------------------------------------------------------------------------
+
+  // The beat is registered before the lanes, because the sequencer builds it
+  // late in the cycle. A beat that the flush of its cycle hits is accepted
+  // and dropped.
+  logic       beat_valid_q;
+  logic       beat_take;
+  opnd_beat_t beat_q;
+  logic       beat_accept;
+
+  assign beat_ready_o = !beat_valid_q || beat_take;
+  assign beat_accept  = beat_valid_i && beat_ready_o && !flush_hits(flush_i, beat_i.ctrl.rob_id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else if (beat_ready_o) begin
+      beat_valid_q <= beat_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_accept) beat_q <= beat_i;
+  end
+
+  // The group index already marks the first beat
+  logic unused_first;
+
+  assign unused_first = beat_q.first;
+
+  // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
 
@@ -69,7 +101,7 @@ module ncv_ialu_alu_pipe
   lane_op_e         lane_op;
   fix_op_e          fix_op;
 
-  assign ctrl = beat_i.ctrl;
+  assign ctrl = beat_q.ctrl;
   assign op = alu_op_e'(ctrl.op);
   assign is_fixed     = op inside {AluSaddu, AluSadd, AluSsubu, AluSsub, AluAaddu, AluAadd, AluAsubu,
                                    AluAsub, AluSsrl, AluSsra, AluNclipu, AluNclip};
@@ -167,25 +199,25 @@ module ncv_ialu_alu_pipe
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      lane_src2[l] = part_select(beat_i.vs2, src2_factor, beat_i.egrp[2:0], 2'(l));
+      lane_src2[l] = part_select(beat_q.vs2, src2_factor, beat_q.egrp[2:0], 2'(l));
       lane_src1[l] = ctrl.use_scalar ? replicate(ctrl.scalar, ctrl.sew) :
-          part_select(beat_i.vs1, src1_factor, beat_i.egrp[2:0], 2'(l));
-      lane_mask[l] = lane_flags_t'(beat_i.mask >> (l * (WordBytes >> work_eew)));
-      src_poison[l] = beat_i.vs2_poison[part_lane(src2_factor, beat_i.egrp[2:0], 2'(l))] ||
-          (!ctrl.use_scalar && beat_i.vs1_poison[part_lane(src1_factor, beat_i.egrp[2:0], 2'(l))]);
+          part_select(beat_q.vs1, src1_factor, beat_q.egrp[2:0], 2'(l));
+      lane_mask[l] = lane_flags_t'(beat_q.mask >> (l * (WordBytes >> work_eew)));
+      src_poison[l] = beat_q.vs2_poison[part_lane(src2_factor, beat_q.egrp[2:0], 2'(l))] ||
+          (!ctrl.use_scalar && beat_q.vs1_poison[part_lane(src1_factor, beat_q.egrp[2:0], 2'(l))]);
     end
   end
 
   logic [ElemW:0] group_base;
   logic [    5:0] group_count;
 
-  assign group_base  = (ElemW + 1)'(beat_i.egrp) << (5 - work_eew);
+  assign group_base  = (ElemW + 1)'(beat_q.egrp) << (5 - work_eew);
   assign group_count = 6'(32 >> work_eew);
 
   always_comb begin
     meta_in.rob_id = ctrl.rob_id;
-    meta_in.egrp = beat_i.egrp;
-    meta_in.last = beat_i.last;
+    meta_in.egrp = beat_q.egrp;
+    meta_in.last = beat_q.last;
     meta_in.kind = is_mask_dest ? DestMask : (is_narrow ? DestNarrow : DestNormal);
     meta_in.work_eew = work_eew;
     meta_in.dest_eew = is_narrow ? ctrl.sew : work_eew;
@@ -195,24 +227,24 @@ module ncv_ialu_alu_pipe
       ctrl.vl,
       ctrl.vstart,
       is_whole,
-      beat_i.mask,
+      beat_q.mask,
       ctrl.masked && !mask_is_data,
       ctrl.vta || is_mask_dest,
       ctrl.vma
     );
-    meta_in.old = beat_i.vd;
-    meta_in.old_poison = beat_i.vd_poison;
+    meta_in.old = beat_q.vd;
+    meta_in.old_poison = beat_q.vd_poison;
     meta_in.src_poison = src_poison;
-    meta_in.mask_poison = ctrl.masked && beat_i.mask_poison;
+    meta_in.mask_poison = ctrl.masked && beat_q.mask_poison;
     if (is_mask_dest) begin
       meta_in.dest_preg = ctrl.vd_preg[0];
       meta_in.dest_beat = group_base[8];
     end else if (is_narrow) begin
-      meta_in.dest_preg = ctrl.vd_preg[beat_i.egrp[BeatIdxW-1:2]];
-      meta_in.dest_beat = beat_i.egrp[1];
+      meta_in.dest_preg = ctrl.vd_preg[beat_q.egrp[BeatIdxW-1:2]];
+      meta_in.dest_beat = beat_q.egrp[1];
     end else begin
-      meta_in.dest_preg = ctrl.vd_preg[beat_i.egrp[BeatIdxW-1:1]];
-      meta_in.dest_beat = beat_i.egrp[0];
+      meta_in.dest_preg = ctrl.vd_preg[beat_q.egrp[BeatIdxW-1:1]];
+      meta_in.dest_beat = beat_q.egrp[0];
     end
   end
 
@@ -262,13 +294,13 @@ module ncv_ialu_alu_pipe
   logic      fix_fire;
   logic      post_fire;
 
-  assign input_dropped = beat_valid_i && flush_hits(flush_i, ctrl.rob_id);
+  assign input_dropped = beat_valid_q && flush_hits(flush_i, ctrl.rob_id);
   assign fix_fire = fix_valid_q && !filler_q && queue_ready;
-  assign direct_fire   = beat_valid_i && !input_dropped && !is_fixed && !fix_valid_q && !filler_q &&
+  assign direct_fire   = beat_valid_q && !input_dropped && !is_fixed && !fix_valid_q && !filler_q &&
                          queue_ready;
-  assign fix_load = beat_valid_i && !input_dropped && is_fixed && (!fix_valid_q || fix_fire);
+  assign fix_load = beat_valid_q && !input_dropped && is_fixed && (!fix_valid_q || fix_fire);
   assign post_fire = fix_fire || direct_fire;
-  assign beat_ready_o = input_dropped || direct_fire || fix_load;
+  assign beat_take = input_dropped || direct_fire || fix_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -577,7 +609,7 @@ module ncv_ialu_alu_pipe
 
   property p_alu_op_known;
     @(posedge clk_i) disable iff (!rst_ni)
-    beat_valid_i |-> ctrl.fu == FuAlu && ctrl.op <= op_t'(AluNclip);
+    beat_valid_q |-> ctrl.fu == FuAlu && ctrl.op <= op_t'(AluNclip);
   endproperty
   assert property (p_alu_op_known);
 `endif

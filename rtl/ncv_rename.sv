@@ -163,10 +163,8 @@ module ncv_rename
   logic                      uop_allocates;
   logic                      uop_writes;
   count_t                    alloc_count;
-  count_t                    half_count;
   count_t                    take_even;
   count_t                    take_odd;
-  count_t                    pair_count;
   logic                      regs_available;
   queue_e                    queue_sel;
   logic                      stall;
@@ -183,49 +181,90 @@ module ncv_rename
   assign alloc_count   = uop_writes ? count_t'(uop_vd_nregs(uop_i)) : '0;
   assign queue_sel     = fu_queue(uop_i.fu);
 
+  // Allocation plans
+  // Each group size gets its split, registers and allocation vector from the
+  // free-list state alone, and the micro-op only selects its plan. This keeps
+  // the micro-op decode off the port-to-port path to the issue scoreboard.
+  typedef logic [NumPhysRegs-1:0] alloc_vec_t;
+
+  alloc_vec_t [MaxGroup:0]               even_prefix;
+  alloc_vec_t [MaxGroup:0]               odd_prefix;
+  count_t     [MaxGroup:0]               plan_even;
+  count_t     [MaxGroup:0]               plan_odd;
+  logic       [MaxGroup:0]               plan_available;
+  preg_t      [MaxGroup:0][MaxGroup-1:0] plan_preg;
+  alloc_vec_t [MaxGroup:0]               plan_alloc;
+
+  always_comb begin
+    alloc_vec_t even_run;
+    alloc_vec_t odd_run;
+    even_run = '0;
+    odd_run  = '0;
+    for (int rank = 0; rank <= MaxGroup; rank++) begin
+      even_prefix[rank] = even_run;
+      odd_prefix[rank]  = odd_run;
+      if (rank < MaxGroup) begin
+        even_run = even_run | (alloc_vec_t'(1) << {pop_row_even[rank], 1'b0});
+        odd_run  = odd_run | (alloc_vec_t'(1) << {pop_row_odd[rank], 1'b1});
+      end
+    end
+  end
+
   // Split between the lists. A group alternates parity from even, a single
   // register takes the fuller list, and a short list gives way to the other.
   // Segment groups of three, five or seven registers take the extra one
-  // from the even list.
+  // from the even list. Slots below twice the pair count alternate, the rest
+  // take the longer run.
   always_comb begin
-    half_count = alloc_count >> 1;
-    take_even  = alloc_count - half_count;
-    take_odd   = half_count;
+    for (int size = 0; size <= MaxGroup; size++) begin
+      count_t group_count;
+      count_t half_count;
+      count_t even_take;
+      count_t odd_take;
+      count_t pair_count;
 
-    if (alloc_count == count_t'(1)) begin
-      take_even = count_t'(free_even >= free_odd);
-      take_odd  = count_t'(free_even < free_odd);
-    end else if (free_even < ptr_t'(take_even)) begin
-      take_even = count_t'(free_even);
-      take_odd  = alloc_count - count_t'(free_even);
-    end else if (free_odd < ptr_t'(half_count)) begin
-      take_odd  = count_t'(free_odd);
-      take_even = alloc_count - count_t'(free_odd);
-    end
+      group_count = count_t'(size);
+      half_count  = group_count >> 1;
+      even_take   = group_count - half_count;
+      odd_take    = half_count;
 
-    pair_count = (take_even < take_odd) ? take_even : take_odd;
-  end
-
-  assign regs_available = (free_even + free_odd) >= ptr_t'(alloc_count);
-
-  // Slots below twice the pair count alternate, the rest take the longer run
-  always_comb begin
-    for (int slot = 0; slot < MaxGroup; slot++) begin
-      logic              odd_slot;
-      logic [CountW-2:0] rank;
-
-      if (count_t'(slot) < (pair_count << 1)) begin
-        odd_slot = slot[0];
-        rank     = (CountW - 1)'(slot >> 1);
-      end else begin
-        odd_slot = take_odd > take_even;
-        rank     = (CountW - 1)'(count_t'(slot) - pair_count);
+      if (group_count == count_t'(1)) begin
+        even_take = count_t'(free_even >= free_odd);
+        odd_take  = count_t'(free_even < free_odd);
+      end else if (free_even < ptr_t'(even_take)) begin
+        even_take = count_t'(free_even);
+        odd_take  = group_count - count_t'(free_even);
+      end else if (free_odd < ptr_t'(half_count)) begin
+        odd_take  = count_t'(free_odd);
+        even_take = group_count - count_t'(free_odd);
       end
 
-      new_preg[slot] = odd_slot ? preg_t'({pop_row_odd[rank], 1'b1})
-                                : preg_t'({pop_row_even[rank], 1'b0});
+      pair_count           = (even_take < odd_take) ? even_take : odd_take;
+      plan_even[size]      = even_take;
+      plan_odd[size]       = odd_take;
+      plan_available[size] = (free_even + free_odd) >= ptr_t'(group_count);
+      plan_alloc[size]     = even_prefix[even_take] | odd_prefix[odd_take];
+
+      for (int slot = 0; slot < MaxGroup; slot++) begin
+        logic              odd_slot;
+        logic [CountW-2:0] rank;
+        if (count_t'(slot) < (pair_count << 1)) begin
+          odd_slot = slot[0];
+          rank     = (CountW - 1)'(slot >> 1);
+        end else begin
+          odd_slot = odd_take > even_take;
+          rank     = (CountW - 1)'(count_t'(slot) - pair_count);
+        end
+        plan_preg[size][slot] = odd_slot ? preg_t'({pop_row_odd[rank], 1'b1})
+                                         : preg_t'({pop_row_even[rank], 1'b0});
+      end
     end
   end
+
+  assign take_even      = plan_even[alloc_count];
+  assign take_odd       = plan_odd[alloc_count];
+  assign new_preg       = plan_preg[alloc_count];
+  assign regs_available = plan_available[alloc_count];
 
   // Source and old destination mappings
   always_comb begin
@@ -287,14 +326,7 @@ module ncv_rename
   assign rob_alloc_valid_o = fire;
   assign issue_valid_o     = fire && uop_allocates;
 
-  always_comb begin
-    preg_alloc_o = '0;
-    for (int slot = 0; slot < MaxGroup; slot++) begin
-      if (count_t'(slot) < alloc_count && fire) begin
-        preg_alloc_o[new_preg[slot]] = 1'b1;
-      end
-    end
-  end
+  assign preg_alloc_o      = fire ? plan_alloc[alloc_count] : '0;
 
   // --------------------------------------------------------------------------
   // Commit
