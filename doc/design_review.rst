@@ -44,7 +44,7 @@ only once that test passes.
        its ROB id, and the Write stage drops beats of discarded instructions
        without a scoreboard update. Iterative units and the load read-out
        abort on a kill.
-     - ROB unit test (reporting only after the last write-back); top-level ``kill_gather``
+     - ROB unit test (reporting only after the last write-back); top-level ``kill_gather``, ``r2_kill_producer`` (a multiply, divide, FP divide or load killed in flight while a load and its consumer take its registers) and ``r2_report_last_write`` (no completion before the last register write of loads, divides and chained FMAs)
    * - R3
      - critical
      - Mixed LMUL: an LMUL 2 add reading {v8, v9} was selected while the
@@ -53,7 +53,7 @@ only once that test passes.
      - An issued bit per physical register, set when its producer is
        selected. An entry wakes only when every register of its source groups
        has an issued producer and the first beat it needs is written.
-     - Issue unit test (``make -C dv/unit/issue test``), which checks the issued-bit wake-up rule on every selection
+     - Issue unit test (``make -C dv/unit/issue test``), which checks the issued-bit wake-up rule on every selection; top-level ``r3_mixed_lmul`` (LMUL 1, 2 and 4 consumers of a group with one producer waiting for a load, in the same and in another queue)
    * - R4
      - critical
      - A byte-strided store of 512 elements needed 512 one-beat writes

@@ -28,7 +28,8 @@ The harness contains the following models.
      - Random latency (10 to 60 cycles by default), AR, AW and W backpressure,
        responses reordered across IDs, SLVERR and DECERR blocks, lost read
        responses that answer late. A fixed mode gives 40 cycles and no
-       backpressure for the targets.
+       backpressure for the targets. ``+w_after_aw`` accepts W beats only
+       after their AW.
    * - MMU
      - Page table with 4 KiB, 2 MiB and 1 GiB pages, random latency, page
        faults, access faults, permission faults and random TLB flushes.
@@ -39,20 +40,63 @@ The harness contains the following models.
        ``fakeregfile_32x46``) and read the issue selection events
        (``select_valid``, ``select_rob_id`` of ``ncv_top``).
 
+The host applies the operations of one cycle in the order of section 12 of
+the interface specification. The completion is taken first, then the commit,
+then the kill, and the instruction dispatched in the kill cycle survives it.
+An instruction dispatched in the cycle of a trap commit is discarded. A
+completion offered for an instruction that the kill of its cycle discards is
+an error.
+
 Expected values come from the transaction-level reference model
 (``dv/model/``), written from the RISC-V V extension 1.0 and the interface
 description. The host executes each instruction in the model when it commits
-it and compares exception, cause, vstart, trimmed vl, fflags, vxsat and the
-scalar result. At the end of a test the registers are stored to memory (or
-read through ``vmv.x.s``) and every byte of bus memory is compared with the
-model's memory. Every committed store byte must reach AXI in program order for
-its address. The model itself is checked against Spike traces of the kernels
-in ``dv/tests/cases/`` and against softfloatpy for FP operand sweeps.
+it and compares exception, cause, vstart, trimmed vl, fflags, vxsat, hardware
+error and the scalar result. At the end of a test the registers are stored to
+memory (or read through ``vmv.x.s``) and every byte of bus memory is compared
+with the model's memory. Every committed store byte must reach AXI in program
+order for its address. The model itself is checked against Spike traces of
+the kernels in ``dv/tests/cases/`` and against softfloatpy for FP operand
+sweeps.
+
+Every completion, wrong-path ones included, is also checked against the
+field rules of the completion payload as it is taken. The following table
+lists them.
+
+.. list-table:: Completion field rules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Rule
+   * - ``rob_idx``
+     - Entry of the oldest unreported surviving instruction, in rename order
+       modulo 32, continuing from the oldest discarded entry after a kill
+   * - ``exc``, ``cause``
+     - Cause is one of 2, 5, 7, 13, 15 and 19. Causes 5 and 13 only on a
+       load, 7 and 15 only on a store.
+   * - ``hw_err``
+     - Set exactly when ``exc`` is set with cause 19
+   * - ``vstart``
+     - 0 without an exception, for cause 2 and for a hardware error of an
+       instruction that is not a load or store. For a fault of a load or
+       store, at or above the dispatched vstart.
+   * - ``vl_trim``, ``vl``
+     - Only on a fault-only-first load, never with ``exc`` or ``hw_err``, and
+       with a new vl from 1 to the dispatched vl minus 1
+
+A test names the instructions that must complete with a hardware error. Where
+the poisoned word is an address, index or data word of a memory access, the
+model faults that element with cause 19 and the whole completion is compared.
+Where it is a source of any other instruction, the destination is poisoned,
+so its value, fflags, vxsat and scalar are not compared. The interface does
+not define them for that case.
 
 Instructions that the interface lists as not built are kept in one table
 (``dv/model/ncv_unbuilt.h``). When the harness runs the model, these
 complete with cause 2 and vstart 0. The Spike comparison runs the model
-without the table.
+without the table, and ``+model_full`` runs a top-level test against it.
+The memory tests count the committed accesses of each form and fail when a
+form they aim at completed as not built.
 
 Every test ends with a failure when 20,000 cycles pass without a completion or
 a commit, or after 200,000 cycles. RTL assertions stay enabled and stop the
@@ -66,16 +110,18 @@ simulation.
 test and closes with ``N passed, M failed``. A failing test that is listed in
 the failing-tests table of ``doc/known_issues.rst`` is counted as failed but
 does not fail the build. Any other failure, build error, crash or time-out
-fails the build.
+fails the build. A single test is run with
+``python3 dv/run_tests.py --only REGEX --no-build`` after ``make sim``.
 
 3 Tests
 =======
 
-The following table lists the top-level tests and what each one checks.
+The following table lists every test of ``dv/tests/tests.tsv`` and what it
+checks. Rows that differ only in the seed share a line.
 
-.. list-table:: Top-level tests
+.. list-table:: Tests
    :header-rows: 1
-   :widths: 22 78
+   :widths: 28 72
 
    * - Test
      - Content
@@ -92,58 +138,123 @@ The following table lists the top-level tests and what each one checks.
    * - ``illegal``
      - Illegal encodings complete with cause 2 and vstart 0, including a
        reserved frm on ``vfmv.f.s`` and on a compare at vl = 0
-   * - ``vadd_single``, ``vle64_single``, ``copy_m8``
-     - Single instructions end to end
+   * - ``vadd_single``
+     - One ``vadd.vv`` end to end
+   * - ``vle64_single``
+     - One ``vle64.v`` end to end
+   * - ``copy_m8``
+     - Four ``vle64.v`` and ``vse64.v`` pairs at LMUL 8
    * - ``vl_zero_vstart``
      - vl = 0 and vstart >= vl for arithmetic, scalar moves, mask operations,
        loads and stores to an unmapped page
-   * - ``random_int``, ``random_alu``, ``random_perm``
-     - Random integer, fixed-point, mask and permutation instructions at
+   * - ``random_int_s1``, ``random_int_s2``
+     - 300 random integer, fixed-point, mask and permutation instructions at
        every SEW and LMUL, with some illegal encodings and random vstart
-   * - ``random_fp``
-     - Random FP instructions at SEW 32 and 64 with rounding modes 0 to 4
-   * - ``random_mem``
-     - Random loads and stores of every form with page faults, write-protected
-       pages and TLB flushes
-   * - ``random_spec``
-     - ``random_mem`` with branches, wrong-path instructions, kills and
-       kill-all
+   * - ``random_alu_s1``, ``random_alu_s2``
+     - As ``random_int_s1`` without the permutation instructions
+   * - ``random_perm_s1``
+     - As ``random_int_s1`` with only the permutation instructions
+   * - ``random_fp_s1``
+     - 300 random FP instructions at SEW 32 and 64 with rounding modes 0 to 4
+   * - ``random_mem_s1``, ``random_mem_s2``, ``random_mem_s3``
+     - Random loads and stores of every form with page faults,
+       write-protected pages and TLB flushes, each form executed at least once
+   * - ``random_spec_s1``, ``random_spec_s2``
+     - Random loads, stores and integer instructions with branches,
+       wrong-path instructions, kills and kill-all
    * - ``fault_first``
-     - Fault-only-first load faulting at a later element and at element 0
+     - Fault-only-first loads, unit-stride and segment, faulting at a later
+       element (vl trimmed, old values kept) and at element 0 (trap)
    * - ``axi_errors``
-     - SLVERR and DECERR on load beats
+     - SLVERR and DECERR on load beats, precise at the element
    * - ``policy_lmul8``
-     - Tail and mask policies at LMUL 8, indexed accesses with index EMUL
-       1/8 to 1/2
+     - Every tail and mask policy at LMUL 8, and indexed accesses with index
+       EMUL 1/8 to 1/2
    * - ``scatter_repeat``
-     - Ordered scatters with repeated addresses
+     - Ordered scatter with repeated addresses, written in element order
    * - ``watchdog``
-     - Lost read response, time-out, quarantine, late response and interrupt
+     - Lost read response, time-out fault, quarantine, late response and
+       interrupt
    * - ``kill_gather``
-     - Kill while an indexed load has returned part of its data
+     - Kill while an indexed load has returned part of its data, then the
+       same region read on the correct path
    * - ``reset_traffic``
      - Unit and interconnect reset with reads in flight, then a unit reset
-       alone
+       alone once memory is idle
+   * - ``spike_unit_stride_add``, ``spike_daxpy``, ``spike_gather_sum``,
+       ``spike_transpose``, ``spike_segment``, ``spike_compress``,
+       ``spike_reductions``, ``spike_strlen``
+     - The kernel of the same name replayed from its Spike trace and compared
+       with the trace
+   * - ``bw_vle64``, ``bw_vse64``, ``fma_chain``, ``gather``,
+       ``kill_latency``, ``reads_outstanding``
+     - Targets of section 5
    * - ``secded_single``
      - Single-bit flip in a register file word, corrected on its one read,
        counted once as ``VRF_CE`` and logged with register, beat and lane
    * - ``secded_double``
      - Double-bit flip in a source of a ``vadd.vv`` that chains on a
        ``vmul.vv`` at LMUL 8, as described in section 4
-   * - ``spike_*``
-     - The eight kernels, each replayed from its Spike trace and compared
-       with the trace
-   * - ``bw_vle64``, ``bw_vse64``, ``fma_chain``, ``gather``,
-       ``kill_latency``
-     - Targets of section 5
+   * - ``secded_fma``
+     - Double-bit flip in a multiplicand of a ``vfmacc.vv`` that chains on a
+       ``vfmul.vv``
+   * - ``secded_reduction``
+     - Double-bit flip in the LMUL 8 source of ``vredsum.vs`` and
+       ``vwredsum.vs``
+   * - ``secded_fp_reduction``
+     - Double-bit flip in the LMUL 8 source of every FP reduction
+   * - ``secded_fp_reduction_sources``
+     - Poison in vs1[0] and in a mask word gives the hardware error, poison in
+       an inactive or tail element of vs2 does not
+   * - ``ras_collisions``
+     - Corrected and uncorrectable lanes in one beat, and more than seven
+       errors of one class in one cycle from the four banks
+   * - ``r2_kill_producer``
+     - Wrong-path multiply, divide, FP divide and load at LMUL 8 killed in
+       flight while a correct-path load and a chained add take their
+       registers, with every later register file write checked
+   * - ``r2_report_last_write``
+     - No completion before the last register file write of loads, divides,
+       square roots and an FMA chained on a divide
+   * - ``r3_mixed_lmul``
+     - A consumer of a group with one register produced by a slow instruction
+       is not selected before that producer
+   * - ``random_fp_reduction_s1``, ``random_fp_reduction_s2``
+     - Every FP reduction at SEW 32 and 64, every legal LMUL, masked and
+       unmasked and under every rounding mode, between FP arithmetic on
+       special values
+   * - ``random_fp_reduction_spec_s1``
+     - ``random_fp_reduction_s1`` with branches and wrong-path FP reductions
+       and arithmetic
+   * - ``random_fp_reduction_kill_all_s2``
+     - ``random_fp_reduction_spec_s1`` with kill-all at random cycles
+   * - ``mem_strided_s1``, ``mem_strided_s2``
+     - Strided loads and stores at every EEW and LMUL with zero, negative, odd
+       and page-crossing strides (``mem_strided_s2`` with ``+w_after_aw``)
+   * - ``mem_indexed_s1``, ``mem_indexed_s2``
+     - Ordered and unordered gathers and scatters for every index EEW and
+       SEW, fractional index EMUL included
+   * - ``mem_segment_s1``, ``mem_segment_s2``
+     - Unit-stride, strided and indexed segment accesses with two to eight
+       fields
+   * - ``mem_faults``
+     - Page faults, access faults, SLVERR and DECERR at element 0 and at a
+       later element of each form, each restarted from vstart
+   * - ``poison_index``
+     - Poisoned index word of a gather and an ordered scatter (cause 19 at
+       the element, nothing sent for it)
+   * - ``poison_store``
+     - Poisoned data word of a ``vse64.v`` (cause 19 at the element, only the
+       elements below written)
 
 4 Cover points
 ==============
 
-The following table lists the corner cases that the requirements name and the
-test that covers each one.
+The following table lists the corner cases that the requirements name, and
+the host-operation cases of the interface, with the test that covers each
+one. A case counts as covered only when a passing test reaches it.
 
-.. list-table:: Corner-case cover points
+.. list-table:: Cover points
    :header-rows: 1
    :widths: 40 20 40
 
@@ -152,16 +263,15 @@ test that covers each one.
      - Status
    * - Fault on element 0 of a fault-only-first load (trap, vstart 0)
      - ``fault_first``
-     - Not reached, because fault-only-first loads are not built. The test
-       is unit-stride, because the V extension has no fault-only-first
-       gather.
+     - Reached by ``vle32ff.v`` and ``vle64ff.v``, which pass their checks.
+       The test fails on its segment forms (not built). The V extension has
+       no fault-only-first gather, so the loads are unit-stride.
    * - Fault on a later element of a fault-only-first load (vl trimmed)
      - ``fault_first``
-     - Not reached, as above
+     - As above
    * - Kill while a gather is half returned
      - ``kill_gather``
-     - Not reached, because indexed loads are not built. The test fails
-       until they are.
+     - Not reached, because indexed loads are not built
    * - vl = 0
      - ``vl_zero_vstart``
      - Covered
@@ -172,25 +282,38 @@ test that covers each one.
      - ``scatter_repeat``
      - Not reached, because indexed stores are not built
    * - Double-bit error in a source of a chained instruction
-     - ``secded_double``
-     - Covered. The test checks from the selection events that the consumer
-       leaves its queue before its producer completes.
+     - ``secded_double``, ``secded_fma``
+     - Covered by ``secded_double``, which checks from the selection events
+       that the consumer leaves its queue before its producer completes.
+       ``secded_fma`` fails on the vstart of its completion.
    * - Tail and mask policies at LMUL 8
      - ``policy_lmul8``
-     - Covered
+     - Reached by masked ``vadd.vv`` and ``vmul.vv`` at LMUL 8 under every
+       vta and vma, which pass their checks. The test fails on its indexed
+       cases (not built).
    * - Fractional-EMUL indices
-     - ``policy_lmul8``
+     - ``policy_lmul8``, ``mem_indexed_s1``
      - Not reached, because indexed accesses are not built
+   * - Commit and kill-all in one cycle
+     - ``random_fp_reduction_kill_all_s2``
+     - Covered (two cycles with ``+verbose``)
+   * - Commit and kill by tag in one cycle
+     - ``random_spec_s1``, ``random_fp_reduction_spec_s1``
+     - Covered (three and five cycles with ``+verbose``)
+   * - Kill-all while a dispatch waits, which the host withdraws
+     - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
+     - Covered (one and eight withdrawn dispatches)
+   * - Dispatch in the cycle of a kill
+     - ``kill_latency``
+     - Covered
 
 In ``secded_double``, v0, v8 and v16 (LMUL 8) are filled with ``vmv.v.x``.
 The word holding the v16 pattern is located in the macros by its content, and
 two of its 72 bits are inverted. Then ``vmul.vv v24, v8, v0`` and ``vadd.vv
 v0, v24, v16`` are dispatched. The vadd must complete with a hardware error
-(cause 19), ``VRF_UE`` must count exactly one event, and the log must hold
-class 1 and the flipped word's register, beat and lane. The vmul result and
-the instructions after the trap are compared with the model. The vstart of
-the hardware-error completion is not checked, because the interface defines
-it only for memory elements.
+(cause 19) and vstart 0, ``VRF_UE`` must count exactly one event, and the log
+must hold class 1 and the flipped word's register, beat and lane. The vmul
+result and the instructions after the trap are compared with the model.
 
 5 Targets
 =========
@@ -212,7 +335,7 @@ figure and its result from ``make test``.
      - 32 ``vle64.v`` at LMUL 8 over 16 KiB, from the first dispatch to the
        VRF write of the last loaded word, in bytes per cycle over 32
      - >= 90 %
-     - 88.3 % (580 cycles), not met
+     - 90.8 % (564 cycles), met
    * - ``bw_vse64``
      - 32 ``vse64.v`` at LMUL 8 over 16 KiB, from the first dispatch to the
        last accepted W beat
@@ -223,17 +346,23 @@ figure and its result from ``make test``.
        correct-path instruction is selected from its queue, with 48 reads
        outstanding from 24 wrong-path loads
      - <= 6
-     - Not measured, an RTL assertion stops the run first
+     - 3 cycles, met
    * - ``fma_chain``
      - 40 dependent ``vfmacc.vv`` at SEW 64 and LMUL 8, from the first
        dispatch to the VRF write of the last result word
      - >= 90 %
-     - 78.5 % (815 cycles), not met
+     - 97.6 % (656 cycles), met
    * - ``gather``
      - ``vluxei64.v`` at SEW 64 and LMUL 8, indices uniform over 1 MiB, TLB
        hits, in elements per cycle to the VRF write of the last word
      - >= 0.75
      - Not measured, because indexed loads are not built
+   * - ``reads_outstanding``
+     - Most AR IDs outstanding for a stream of ``vle64.v`` at LMUL 2 and for
+       one ``vluxei64.v`` at LMUL 8, with memory answering after 400 cycles
+     - 48
+     - 15 for the stream, not met. The gather is not measured, because
+       indexed loads are not built.
 
 The VRF write of a loaded word is taken as the edge before the first cycle in
 which the word appears in a macro. Every 8-byte word of the stream is random,
@@ -242,17 +371,19 @@ so its first appearance identifies it.
 6 Not covered
 =============
 
-The following are not covered by any top-level test.
+The following are not covered by any passing top-level test.
 
 * Single-bit and double-bit errors in the load and store buffers are not
   injected, because the buffers are not reached by the VPI probes.
-* A double-bit error in an address, index or mask source of a memory access
-  (cause 19 on the element) has no test.
-* Reserved frm with ``random_fp`` is not drawn. Only the directed cases of
+* A poisoned index word has a test (``poison_index``) that cannot reach it
+  while indexed accesses are not built.
+* Reserved frm is not drawn in ``random_fp_s1``. Only the directed cases of
   ``illegal`` cover it.
-* The unordered FP sums (``vfredusum``, ``vfwredusum``) are not executed by the
-  model beyond the not-built rule, because their addition order is not
-  stated.
-* A kill-all while a dispatch waits, after which the host withdraws it, is
-  drawn by ``random_spec`` but was not hit with its two seeds.
-* Line, branch and cover-point coverage is not yet collected.
+* The fflags, vxsat and scalar result of an instruction that completes with a
+  hardware error outside memory are not compared, because the interface does
+  not define them.
+* A resolve and a commit in one cycle are not drawn unless
+  ``+resolve_commit_same`` is given, because the interface does not order
+  them.
+* Line, branch and cover-point coverage is measured by ``make coverage``,
+  outside CI.

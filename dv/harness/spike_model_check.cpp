@@ -17,11 +17,21 @@ int main(int argc, char **argv) {
     std::string    error;
     bool           ok = tb::parse_spike(argv[k], trace, error);
 
-    // Flat memory: the kernels run without translation faults
+    // The pages of the image, and a faulting page after each of its
+    // segments, as the replay maps them. A kernel guards that page with PMP.
     // Spike keeps agnostic elements undisturbed, the model accepts either
     ncv::Model        model;
     ncv::SparseMemory memory;
     model.policy = ncv::AgnosticPolicy::Either;
+    for (const tb::Segment &segment : trace.segments) {
+      uint64_t after = (segment.vaddr + segment.bytes.size() + 0xfff) & ~0xfffull;
+      memory.fault_page(after, ncv::CAUSE_LOAD_ACCESS, ncv::CAUSE_STORE_ACCESS);
+    }
+    for (const tb::Segment &segment : trace.segments) {
+      uint64_t first = segment.vaddr & ~0xfffull;
+      uint64_t end   = (segment.vaddr + segment.bytes.size() + 0xfff) & ~0xfffull;
+      for (uint64_t page = first; page < end; page += 0x1000) memory.fault_page(page, 0, 0);
+    }
     for (const tb::Segment &segment : trace.segments)
       for (size_t b = 0; b < segment.bytes.size(); b++)
         memory.write8(segment.vaddr + b, segment.bytes[b]);

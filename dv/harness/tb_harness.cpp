@@ -13,6 +13,7 @@
 
 #include "Vncv_tb.h"
 #include "ncv_model.h"
+#include "ncv_unbuilt.h"
 #include "verilated.h"
 
 namespace tb {
@@ -30,6 +31,19 @@ constexpr unsigned kWriteIds = 16;
 constexpr unsigned kBeat     = 32;
 
 }  // namespace
+
+std::string access_form(const ncv::Decoded &d) {
+  if (d.kind != ncv::Kind::Load && d.kind != ncv::Kind::Store) return "";
+  std::string form;
+  if (d.whole) form = "whole-register";
+  else if (d.mask) form = "mask";
+  else if (d.ff) form = "fault-only-first";
+  else if (d.mop == 2) form = "strided";
+  else if (d.indexed) form = d.ordered ? "ordered indexed" : "unordered indexed";
+  else form = "unit-stride";
+  if (!d.whole && d.nf > 1) form += " segment";
+  return form + (d.kind == ncv::Kind::Load ? " load" : " store");
+}
 
 // ----------------------------------------------------------------------------
 // Bookkeeping types
@@ -72,7 +86,7 @@ struct Harness::WriteTxn {
   unsigned received    = 0;
   uint64_t aw_cycle    = 0;
   uint64_t b_cycle     = 0;
-  bool     error       = false;
+  unsigned error       = 0;  // BRESP
 };
 
 struct Harness::MmuTxn {
@@ -95,8 +109,9 @@ Harness::Harness(int argc, char **argv, uint64_t seed)
     else if (std::strncmp(argv[k], "+apb_delay=", 11) == 0) apb_delay = unsigned(std::atoi(argv[k] + 11));
     else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
     else if (std::strcmp(argv[k], "+resolve_commit_same") == 0) resolve_commit_same = true;
+    else if (std::strcmp(argv[k], "+model_full") == 0) model_full = true;
   top_.reset(new Vncv_tb(context_.get()));
-  model.trap_unbuilt = true;
+  model.trap_unbuilt = !model_full;
   model_memory.on_write = [this](uint64_t paddr, uint8_t value) {
     pending_bytes_[paddr].push_back(PendingByte{current_seq_, value, current_unordered_});
     pending_byte_count_++;
@@ -214,7 +229,7 @@ void Harness::reset(unsigned cycles, bool with_axi) {
   ncv::AgnosticPolicy policy = model.policy;
   model                      = ncv::Model();
   model.policy               = policy;
-  model.trap_unbuilt         = true;
+  model.trap_unbuilt         = !model_full;
 
   top_->rst_ni     = 1;
   top_->axi_rst_ni = 1;
@@ -478,7 +493,12 @@ void Harness::sample_and_update() {
 
   if (in_reset_) return;
 
-  // Kill first, then the completion, the dispatch and the commit
+  // The completion first, so a commit can take it in its own cycle. A commit
+  // applies before a kill of the same cycle, and the instruction dispatched
+  // in a kill cycle survives the kill.
+  int64_t reported_seq = completed ? on_completion(completion) : -1;
+  bool    flushed      = commit_now_ && commit_oldest();
+
   if (kill_now) {
     if (verbose)
       std::printf("%8llu kill%s tag %u\n", (unsigned long long)cycle_, kill.kill_all ? " all" : "",
@@ -514,13 +534,13 @@ void Harness::sample_and_update() {
             break;
           }
     }
-    if (position < records_.size()) discard_from(position);
+    if (position < records_.size()) {
+      checker.expect(reported_seq < 0 || uint64_t(reported_seq) < records_[position].seq, cycle_,
+                     "completion offered in the cycle of a kill that discards its instruction");
+      discard_from(position);
+    }
     last_progress_ = cycle_;
   }
-
-  // A completion in the kill cycle must belong to a surviving instruction,
-  // which the discard above has already left as the oldest unreported one
-  if (completed) on_completion(completion);
 
   // A dispatch still waiting after a kill-all is withdrawn. One taken in the
   // kill cycle survives, so the host continues after it and the discarded
@@ -535,7 +555,11 @@ void Harness::sample_and_update() {
     }
   }
 
-  if (dispatched) {
+  // An instruction dispatched in the cycle of a trap commit is discarded
+  // with every other younger one
+  if (dispatched && flushed) {
+    forced_tags_ = 0;
+  } else if (dispatched) {
     Record record;
     record.seq     = next_seq_++;
     record.prog    = pending_prog_;
@@ -565,8 +589,6 @@ void Harness::sample_and_update() {
     forced_tags_      = 0;
     dispatch_pending_ = false;
   }
-
-  if (commit_now_) commit_oldest();
 }
 
 void Harness::discard_from(size_t position) {
@@ -582,7 +604,7 @@ void Harness::discard_from(size_t position) {
   records_.erase(records_.begin() + long(position), records_.end());
 }
 
-void Harness::on_completion(const RtlCompletion &completion) {
+int64_t Harness::on_completion(const RtlCompletion &completion) {
   last_progress_   = cycle_;
   last_cmpl_cycle  = cycle_;
   Record *target   = nullptr;
@@ -593,11 +615,12 @@ void Harness::on_completion(const RtlCompletion &completion) {
     }
   if (!target) {
     checker.fail(cycle_, "completion with no unreported instruction outstanding");
-    return;
+    return -1;
   }
   checker.expect(completion.rob_idx == target->rob, cycle_,
                  "completion ROB index " + std::to_string(completion.rob_idx) + ", expected " +
                      std::to_string(target->rob));
+  check_completion_fields(*target, completion);
   target->reported   = true;
   target->completion = completion;
   target->commit_at  = cycle_ + rng.range(1, std::max(1u, host.commit_max_delay));
@@ -605,9 +628,56 @@ void Harness::on_completion(const RtlCompletion &completion) {
     if (cmpl_cycles.size() <= size_t(target->prog)) cmpl_cycles.resize(target->prog + 1);
     cmpl_cycles[target->prog] = cycle_;
   }
+  return int64_t(target->seq);
 }
 
-void Harness::compare_completion(const Record &record, const ncv::Completion &expected) {
+// Field rules of the completion payload that hold for every instruction,
+// wrong-path ones included, before the model has executed it
+void Harness::check_completion_fields(const Record &record, const RtlCompletion &seen) {
+  const ncv::Request &request = record.request;
+  ncv::Decoded decoded = ncv::decode(request.insn, request.vtype, request.frm);
+  bool load  = decoded.legal && decoded.kind == ncv::Kind::Load;
+  bool store = decoded.legal && decoded.kind == ncv::Kind::Store;
+  std::ostringstream what;
+  what << "completion of " << hex(request.insn) << " (ROB " << record.rob << ", vl " << request.vl
+       << ", vstart " << request.vstart << ") with exc " << seen.exc << " cause " << seen.cause
+       << " vstart " << seen.vstart << " hw_err " << seen.hw_err << " trim " << seen.vl_trim
+       << " vl " << seen.vl << ": ";
+  std::string prefix = what.str();
+
+  // Cause and hw_err
+  bool hardware = seen.exc && seen.cause == ncv::CAUSE_HARDWARE_ERROR;
+  checker.expect(seen.hw_err == hardware, cycle_, prefix + "hw_err must be set exactly with cause 19");
+  if (seen.exc) {
+    bool known = seen.cause == ncv::CAUSE_ILLEGAL_INSN || seen.cause == ncv::CAUSE_HARDWARE_ERROR ||
+                 seen.cause == ncv::CAUSE_LOAD_ACCESS || seen.cause == ncv::CAUSE_LOAD_PAGE_FAULT ||
+                 seen.cause == ncv::CAUSE_STORE_ACCESS || seen.cause == ncv::CAUSE_STORE_PAGE_FAULT;
+    checker.expect(known, cycle_, prefix + "cause not in the completion table");
+    if (seen.cause == ncv::CAUSE_LOAD_ACCESS || seen.cause == ncv::CAUSE_LOAD_PAGE_FAULT)
+      checker.expect(load, cycle_, prefix + "load fault cause on an instruction that is not a load");
+    if (seen.cause == ncv::CAUSE_STORE_ACCESS || seen.cause == ncv::CAUSE_STORE_PAGE_FAULT)
+      checker.expect(store, cycle_, prefix + "store fault cause on an instruction that is not a store");
+  }
+
+  // vstart: 0 without an exception, for cause 2 and for a hardware error
+  // outside memory, otherwise an element the access reached
+  if (!seen.exc || seen.cause == ncv::CAUSE_ILLEGAL_INSN || (hardware && !load && !store))
+    checker.expect(seen.vstart == 0, cycle_, prefix + "vstart must be 0");
+  else if (load || store)
+    checker.expect(seen.vstart >= request.vstart, cycle_,
+                   prefix + "faulting element below the dispatched vstart");
+
+  // A trim is no trap and belongs only to fault-only-first loads
+  if (seen.vl_trim) {
+    checker.expect(!seen.exc && !seen.hw_err, cycle_, prefix + "trimmed vl together with a trap");
+    checker.expect(load && decoded.ff, cycle_, prefix + "trimmed vl on an instruction that is not a fault-only-first load");
+    checker.expect(seen.vl > 0 && seen.vl < request.vl, cycle_,
+                   prefix + "trimmed vl outside 1 to vl - 1");
+  }
+}
+
+void Harness::compare_completion(const Record &record, const ncv::Completion &expected,
+                                 bool hw_expected) {
   const RtlCompletion &seen = record.completion;
   std::ostringstream   what;
   what << "instruction " << hex(record.request.insn) << " (program index " << record.prog
@@ -642,17 +712,19 @@ void Harness::compare_completion(const Record &record, const ncv::Completion &ex
   checker.expect(seen.vxsat == expected.vxsat, cycle_,
                  prefix + "vxsat " + std::to_string(seen.vxsat) + ", expected " +
                      std::to_string(expected.vxsat));
-  checker.expect(!seen.hw_err, cycle_, prefix + "unexpected hardware error");
+  checker.expect(seen.hw_err == hw_expected, cycle_,
+                 prefix + "hw_err " + std::to_string(seen.hw_err) + ", expected " +
+                     std::to_string(hw_expected));
   checker.expect(seen.scalar_valid == expected.has_scalar, cycle_, prefix + "scalar_valid mismatch");
   if (seen.scalar_valid && expected.has_scalar)
     checker.expect(seen.scalar == expected.scalar, cycle_,
                    prefix + "scalar " + hex(seen.scalar) + ", expected " + hex(expected.scalar));
 }
 
-void Harness::commit_oldest() {
+bool Harness::commit_oldest() {
   if (records_.empty() || !records_.front().reported) {
     checker.fail(cycle_, "host committed with nothing reported");
-    return;
+    return false;
   }
   Record record = records_.front();
   records_.pop_front();
@@ -661,10 +733,25 @@ void Harness::commit_oldest() {
 
   ncv::Decoded decoded = ncv::decode(record.request.insn, record.request.vtype, record.request.frm);
   current_seq_         = record.seq;
-  current_unordered_   = decoded.kind == ncv::Kind::Store && decoded.mop == 1;
+  current_unordered_   = decoded.kind == ncv::Kind::Store && (decoded.mop == 1 || decoded.mop == 2);
+  auto poisoned = record.prog >= 0 ? hw_error_at.find(size_t(record.prog)) : hw_error_at.end();
+  if (poisoned != hw_error_at.end()) {
+    model.inject_fault_element = int64_t(poisoned->second);
+    model.inject_fault_cause   = ncv::CAUSE_HARDWARE_ERROR;
+  }
   ncv::Completion expected = model.execute(record.request, model_memory);
   bool hw_expected = record.prog >= 0 && hw_error_expected.count(size_t(record.prog));
-  if (hw_expected) {
+
+  // Forms of the committed program accesses
+  std::string form = access_form(decoded);
+  if (record.prog >= 0 && decoded.legal && !form.empty()) {
+    if (model.trap_unbuilt && ncv::unbuilt(decoded)) forms_unbuilt[form]++;
+    else forms_executed[form]++;
+  }
+
+  if (poisoned != hw_error_at.end()) {
+    compare_completion(record, expected, true);
+  } else if (hw_expected) {
     const RtlCompletion &seen = record.completion;
     checker.expect(seen.exc && seen.hw_err && seen.cause == ncv::CAUSE_HARDWARE_ERROR, cycle_,
                    "program index " + std::to_string(record.prog) + ": exc " +
@@ -676,6 +763,9 @@ void Harness::commit_oldest() {
   } else {
     compare_completion(record, expected);
   }
+  if (record.prog >= 0 && (expected.exception || expected.vl_trimmed))
+    traps.push_back({size_t(record.prog), expected.exception ? expected.cause : 0u,
+                     expected.exception ? expected.vstart : expected.vl});
   if (record.prog >= 0) {
     restart_vstart_.erase(size_t(record.prog));
     if (after_commit && !expected.exception) after_commit(size_t(record.prog), expected);
@@ -694,7 +784,9 @@ void Harness::commit_oldest() {
     wrong_path_mode_ = false;
     pending_tags_    = 0;
     handle_trap(record, expected);
+    return true;
   }
+  return false;
 }
 
 // Trap handler of the host: fixes the fault and restarts from vstart
@@ -748,6 +840,16 @@ bool Harness::program_done() const {
 }
 
 bool Harness::ras_irq() const { return top_->ras_irq_o; }
+
+void Harness::expect_forms_executed(const std::vector<std::string> &forms) {
+  for (auto &entry : forms_unbuilt)
+    checker.fail(cycle_, std::to_string(entry.second) + " " + entry.first +
+                             " accesses completed with cause 2 as not built");
+  for (const std::string &form : forms)
+    checker.expect(forms_executed.count(form) != 0, cycle_, "no " + form + " was executed");
+  for (auto &entry : forms_executed)
+    std::printf("executed %4u %s\n", entry.second, entry.first.c_str());
+}
 
 int Harness::rob_of(size_t prog) const {
   for (const Record &record : records_)
@@ -820,7 +922,7 @@ void Harness::axi_drive() {
       if (txn->received > txn->len && txn->b_cycle <= cycle_) {
         b_active_ = true;
         b_id_     = txn->id;
-        b_resp_   = txn->error ? 2 : 0;
+        b_resp_   = txn->error;
         break;
       }
     }
@@ -840,8 +942,9 @@ void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint
                                " that no committed store has pending (uncommitted or killed store)");
       continue;
     }
-    auto &queue   = it->second;
-    bool  matched = false;
+    auto &queue     = it->second;
+    bool  matched   = false;
+    bool  unordered = queue.front().unordered;
     if (queue.front().value == data[k]) {
       queue.pop_front();
       matched = true;
@@ -854,6 +957,11 @@ void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint
           break;
         }
     }
+
+    // Elements of a strided or unordered indexed store that write one byte
+    // may land in any order. The last one the unit writes is the expected
+    // value, unless a later store writes the byte again.
+    if (matched && unordered && queue.empty()) model_memory.bytes[paddr] = data[k];
     if (!matched) {
       checker.fail(cycle_, "AXI write to " + hex(paddr) + " with " + hex(data[k]) +
                                ", the oldest committed store writes " + hex(queue.front().value));
@@ -897,6 +1005,7 @@ void Harness::axi_update() {
       txn->ready_cycle = cycle_ + axi.lost_release;
     }
     reads_[txn->id] = std::move(txn);
+    reads_peak      = std::max(reads_peak, unsigned(reads_.size()));
   }
 
   // Read data
@@ -952,8 +1061,10 @@ void Harness::axi_update() {
     w_beats_.pop_front();
     uint64_t address = (target->addr & ~uint64_t(kBeat - 1)) + uint64_t(kBeat) * target->received;
     checker.expect(bool(beat[2 * kBeat]) == (target->received == target->len), cycle_, "WLAST misplaced");
-    for (unsigned k = 0; k < kBeat; k++)
-      if (beat[kBeat + k] && phys.write_error_blocks.count((address + k) & ~31ull)) target->error = true;
+    for (unsigned k = 0; k < kBeat; k++) {
+      auto error = phys.write_error_blocks.find((address + k) & ~31ull);
+      if (beat[kBeat + k] && error != phys.write_error_blocks.end()) target->error = error->second;
+    }
     apply_write_beat(address, beat.data(), beat.data() + kBeat);
     target->received++;
     if (target->received > target->len)
@@ -1119,8 +1230,11 @@ void Harness::final_checks() {
   while (!(top_->mem_idle_o && idle() && pending_byte_count_ == 0)) {
     step();
     if (cycle_ - start > stall_cycles) {
+      uint64_t first = UINT64_MAX;
+      for (auto &entry : pending_bytes_) first = std::min(first, entry.first);
       checker.fail(cycle_, "watchdog: memory never idle after the program (" +
-                               std::to_string(pending_byte_count_) + " committed bytes unwritten)");
+                               std::to_string(pending_byte_count_) +
+                               " committed bytes unwritten, lowest at " + hex(first) + ")");
       return;
     }
   }

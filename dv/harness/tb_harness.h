@@ -83,6 +83,9 @@ struct ProgramEntry {
   ncv::Request request;
 };
 
+// Access form of a load or store ("strided segment load"), empty otherwise
+std::string access_form(const ncv::Decoded &decoded);
+
 // ----------------------------------------------------------------------------
 // Harness
 // ----------------------------------------------------------------------------
@@ -190,6 +193,35 @@ class Harness {
   // Their destination is poisoned, so the model's copy is not compared.
   std::set<size_t> hw_error_expected;
 
+  // Memory accesses with a poisoned index, address or data word: the model
+  // faults the given element with cause 19 and the completion must carry
+  // hw_err, keyed by program index
+  std::map<size_t, uint64_t> hw_error_at;
+
+  // Committed program instructions by access form, counted when the model
+  // executed them and when it trapped them as not built
+  std::map<std::string, unsigned> forms_executed;
+  std::map<std::string, unsigned> forms_unbuilt;
+
+  // Fails unless every committed memory access was executed, at least one
+  // of each form named was, and none was trapped as not built
+  void expect_forms_executed(const std::vector<std::string> &forms);
+
+  // +model_full: the model executes the forms of the not-built list, as the
+  // unit must once they land
+  bool model_full = false;
+
+  // Most read IDs outstanding at the AXI port since the last clear
+  unsigned reads_peak = 0;
+
+  // Expected traps and trims of committed program instructions, in order
+  struct Trap {
+    size_t   prog    = 0;
+    unsigned cause   = 0;  // 0 for a trimmed vl
+    uint64_t vstart  = 0;  // or the new vl
+  };
+  std::vector<Trap> traps;
+
   // ROB index of the record for a program index, -1 when none is in flight
   int rob_of(size_t prog) const;
 
@@ -210,13 +242,15 @@ class Harness {
   void host_drive();
   void check_reset_outputs();
 
-  void     on_completion(const RtlCompletion &completion);
-  void     commit_oldest();
+  int64_t  on_completion(const RtlCompletion &completion);
+  void     check_completion_fields(const Record &record, const RtlCompletion &completion);
+  bool     commit_oldest();
   void     discard_from(size_t position);
   void     handle_trap(const Record &record, const ncv::Completion &expected);
   ncv::Request next_request(bool &wrong);
   void     apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe);
-  void     compare_completion(const Record &record, const ncv::Completion &expected);
+  void     compare_completion(const Record &record, const ncv::Completion &expected,
+                              bool hw_expected = false);
   bool     program_done() const;
 
   std::unique_ptr<VerilatedContext> context_;

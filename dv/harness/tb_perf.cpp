@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_perf.cpp
-// FMA chain and gather target tests
+// FMA chain, gather and outstanding-read target tests
 // ============================================================================
 
 #include <algorithm>
@@ -376,6 +376,7 @@ bool test_gather(Harness &h) {
   // Scheduled loop
   VrfWatch watch(vrf);
   watch.await(phases[0].values);
+  h.reads_peak = 0;
   size_t first = h.program.size();
   for (unsigned g = 0; g < kGatherCount; g++) {
     unsigned index_reg = 8 + 8 * (g % 3);
@@ -383,7 +384,8 @@ bool test_gather(Harness &h) {
     if (g + 3 < kGatherCount)
       h.program.push_back({make_m8(load(64, index_reg, 10), index_address(0, g + 3))});
   }
-  Window scheduled = run_phase(h, watch, first, "scheduled loop");
+  Window   scheduled       = run_phase(h, watch, first, "scheduled loop");
+  unsigned scheduled_peak  = h.reads_peak;
   if (!h.checker.failed()) {
     store_group(h, 0, kScratch);
     h.run_until_done();
@@ -408,6 +410,7 @@ bool test_gather(Harness &h) {
   std::printf("       simple loop (index load right before each gather): %llu cycles, %.3f "
               "elements/cycle\n",
               (unsigned long long)simple.cycles, simple.rate);
+  std::printf("       at most %u AR IDs outstanding in the scheduled loop\n", scheduled_peak);
 
   // Register values through memory
   if (!h.checker.failed()) {
@@ -416,6 +419,71 @@ bool test_gather(Harness &h) {
     if (!h.checker.failed()) h.final_checks();
   }
   h.checker.expect(scheduled.rate >= kGatherTarget, h.cycle(), "gather below 0.75 elements/cycle");
+  return !h.checker.failed();
+}
+
+}  // namespace tb
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Reads outstanding
+// ----------------------------------------------------------------------------
+
+// The most AR IDs outstanding at the port, first for a stream of independent
+// vle64.v at LMUL 2, then for one vluxei64.v at LMUL 8 whose 64 elements
+// each fall in their own 32-byte block. Memory answers after 400 cycles, so
+// the figure is the unit's own limit.
+bool test_reads_outstanding(Harness &h) {
+  constexpr unsigned kTarget = 48;
+  target_setup(h);
+  h.axi.fixed_latency = 400;
+  std::vector<uint8_t> data(0x8000);
+  for (auto &byte : data) byte = uint8_t(h.rng.next());
+  h.preload(kPage, data);
+  if (!start(h)) return false;
+
+  // Stream
+  for (unsigned k = 0; k < 32; k++) {
+    ncv::Request r = make_m8(load(64, 2 * (1 + k % 15), 10), kPage + 128 * k);
+    r.vtype        = ncv::Vtype::make(64, 1, false, false);
+    r.vl           = 16;
+    h.program.push_back({r});
+  }
+  h.reads_peak = 0;
+  h.run_until_done();
+  unsigned stream_peak = h.reads_peak;
+
+  // Gather, indices loaded first
+  std::vector<uint64_t> offsets;
+  std::unordered_set<uint64_t> used;
+  while (offsets.size() < kElements) {
+    uint64_t offset = 32 * h.rng.below(kTableBytes / 32);
+    if (used.insert(offset).second) offsets.push_back(offset);
+  }
+  preload_words(h, kIndexBase, offsets);
+  h.program.push_back({make_m8(load(64, 8, 10), kIndexBase)});
+  h.run_until_done();
+  bool   executed = false;
+  size_t gather   = h.program.size();
+  h.after_commit  = [&](size_t prog, const ncv::Completion &) { executed |= prog == gather; };
+  h.program.push_back({make_m8(vluxei64(16, 8), kPage)});
+  h.reads_peak = 0;
+  h.run_until_done();
+  h.after_commit     = nullptr;
+  unsigned gather_peak = h.reads_peak;
+  h.checker.expect(executed, h.cycle(), "vluxei64.v did not execute (cause 2, not built)");
+
+  for (unsigned reg = 0; reg < 32; reg += 8) store_group(h, reg, kScratch + reg * 64);
+  h.run_until_done();
+  if (!h.checker.failed()) h.final_checks();
+
+  std::printf("TARGET AR IDs outstanding, vle64.v stream at LMUL 2: %u (target %u)\n", stream_peak,
+              kTarget);
+  std::printf("TARGET AR IDs outstanding, one vluxei64.v at LMUL 8: %u (target %u)\n", gather_peak,
+              kTarget);
+  h.checker.expect(stream_peak >= kTarget, h.cycle(), "fewer than 48 reads outstanding for the stream");
+  h.checker.expect(gather_peak >= kTarget, h.cycle(), "fewer than 48 reads outstanding for the gather");
   return !h.checker.failed();
 }
 

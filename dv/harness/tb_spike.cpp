@@ -175,6 +175,15 @@ bool parse_spike(const std::string &prefix, SpikeTrace &trace, std::string &erro
       }
     }
 
+    // A fault-only-first load that trimmed vl shows the new vl on its own
+    // line and writes no vl CSR
+    bool first_only = (insn & 0x7f) == 0x07 && ((insn >> 26) & 3) == 0 && ((insn >> 20) & 31) == 0x10;
+    for (const std::string &field : tokens) {
+      bool length = field.size() > 1 && field[0] == 'l' &&
+                    field.find_first_not_of("0123456789", 1) == std::string::npos;
+      if (vector && first_only && length) vl = std::stoull(field.substr(1));
+    }
+
     // The kernel signals its end through a store of 1 to tohost
     if (!vector && (insn & 0x7f) == 0x23 && tokens.size() >= 3 &&
         tokens[tokens.size() - 1] == "0x0000000000000001") {

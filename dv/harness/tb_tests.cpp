@@ -3,11 +3,14 @@
 // Directed, random and target tests of ncv_top
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <unordered_map>
+#include <vector>
 
 #include "ncv_encode.h"
 #include "ncv_ras_regs.h"
@@ -201,16 +204,18 @@ ncv::Request random_fp(Rng &rng) {
 }
 
 // Loads and stores over the data region. Index registers are masked first
-// so every index stays inside the region.
-void random_memory(Harness &h, std::vector<ProgramEntry> &out, bool allow_store) {
+// so every index stays inside the region. A pick of 0 to 39 fixes the form
+// (pick % 10), a segment (pick / 10 odd) and a store (pick >= 20).
+void random_memory(Harness &h, std::vector<ProgramEntry> &out, bool allow_store, int pick = -1) {
   Rng &rng = h.rng;
   for (;;) {
     Shape    shape = random_shape(rng, false);
     unsigned eew   = 8u << rng.below(4);
-    bool     is_store = allow_store && rng.chance(0.4);
-    unsigned form  = unsigned(rng.below(10));
+    bool     is_store = pick >= 0 ? pick >= 20 : allow_store && rng.chance(0.4);
+    unsigned form  = pick >= 0 ? unsigned(pick % 10) : unsigned(rng.below(10));
     unsigned reg   = unsigned(rng.below(32));
-    unsigned nf    = rng.chance(0.2) ? unsigned(rng.range(2, 8)) : 1;
+    bool     segment = pick >= 0 ? (pick / 10) % 2 == 1 : rng.chance(0.2);
+    unsigned nf    = segment ? unsigned(rng.range(2, 8)) : 1;
     bool     vm    = rng.chance(0.7);
     uint64_t base  = (rng.chance(0.25) ? kHuge : kData) + rng.below(kDataBytes / 2);
     if (rng.chance(0.7)) base &= ~uint64_t(eew / 8 - 1);
@@ -237,10 +242,7 @@ void random_memory(Harness &h, std::vector<ProgramEntry> &out, bool allow_store)
         insn = is_store ? store(8, reg, 10, UNIT, kLumopMask) : load(8, reg, 10, UNIT, kLumopMask);
         break;
       default:
-        if (!is_store) {
-          nf   = 1;
-          insn = load_ff(eew, reg, 10, vm);
-        }
+        if (!is_store) insn = load(eew, reg, 10, UNIT, kLumopFirst, vm, nf);
         break;
     }
     bool indexed = mop == INDEX_ORD || mop == INDEX_UNORD;
@@ -441,6 +443,40 @@ bool test_random_fp(Harness &h) {
   return finish(h);
 }
 
+// Every load and store form of the V extension, each form picked in turn
+const std::vector<std::string> kEveryForm = {
+    "unit-stride load",
+    "unit-stride store",
+    "strided load",
+    "strided store",
+    "ordered indexed load",
+    "ordered indexed store",
+    "unordered indexed load",
+    "unordered indexed store",
+    "unit-stride segment load",
+    "unit-stride segment store",
+    "strided segment load",
+    "strided segment store",
+    "ordered indexed segment load",
+    "ordered indexed segment store",
+    "unordered indexed segment load",
+    "unordered indexed segment store",
+    "whole-register load",
+    "whole-register store",
+    "mask load",
+    "mask store",
+    "fault-only-first load",
+    "fault-only-first segment load",
+};
+
+// Runs the program and fails unless every committed access executed and
+// each of the forms named did
+bool finish_forms(Harness &h, const std::vector<std::string> &forms) {
+  bool passed = finish(h);
+  h.expect_forms_executed(forms);
+  return passed && !h.checker.failed();
+}
+
 bool test_random_mem(Harness &h) {
   standard_map(h);
   fill_data(h);
@@ -450,12 +486,12 @@ bool test_random_mem(Harness &h) {
     h.pages.set_permissions(kData + 4096 * h.rng.below(kDataBytes / 4096), true, false);
   for (unsigned k = 0; k < 8; k++)
     h.pages.set_fault(kData + 4096 * h.rng.below(kDataBytes / 4096), 1 + unsigned(h.rng.below(2)));
-  for (unsigned k = 0; k < 150; k++) {
-    if (h.rng.chance(0.3)) h.program.push_back({random_int(h.rng, 0.0)});
-    else random_memory(h, h.program, true);
+  for (unsigned k = 0; k < 200; k++) {
+    if (h.rng.chance(0.25)) h.program.push_back({random_int(h.rng, 0.0)});
+    else random_memory(h, h.program, true, k < 120 ? int(k % 40) : -1);
   }
   dump_registers(h);
-  return finish(h);
+  return finish_forms(h, kEveryForm);
 }
 
 bool test_random_spec(Harness &h) {
@@ -480,18 +516,60 @@ bool test_random_spec(Harness &h) {
   return passed;
 }
 
+// Fault-only-first loads: a fault at a later element trims vl and keeps
+// the old values from there on, a fault at element 0 traps
 bool test_fault_first(Harness &h) {
   standard_map(h);
   fill_data(h);
   init_registers(h);
-  uint64_t page = kData + 0x3000;
+  uint64_t page    = kData + 0x3000;
+  uint64_t access  = kData + 0x5000;
+  uint64_t segment = kData + 0x7000;
+  uint64_t plain   = kData + 0x9000;
   h.pages.set_fault(page, 1);
-  // Fault at a later element trims vl, fault at element 0 traps
-  h.program.push_back({make(load_ff(64, 8, 10), 64, 3, 64, true, true, page - 8 * 20)});
-  h.program.push_back({make(load_ff(32, 16, 10), 32, 3, 128, false, false, page)});
-  h.program.push_back({make(load(64, 24, 10), 64, 3, 64, true, true, page - 8 * 5)});
+  h.pages.set_fault(access, 2);
+  h.pages.set_fault(segment, 1);
+  h.pages.set_fault(plain, 1);
+  unsigned later = unsigned(h.rng.range(1, 63));
+  struct Expected {
+    size_t   prog;
+    unsigned cause;
+    uint64_t value;
+  };
+  std::vector<Expected> expected;
+  auto push = [&](const ncv::Request &r, unsigned cause, uint64_t value) {
+    expected.push_back({h.program.size(), cause, value});
+    h.program.push_back({r});
+  };
+
+  // vle64ff and vle32ff over the page fault, then the access fault
+  push(make(load_ff(64, 8, 10), 64, 3, 64, true, true, page - 8 * later), 0, later);
+  push(make(load_ff(32, 16, 10), 32, 3, 128, false, false, page), 13, 0);
+  push(make(load_ff(64, 8, 10), 64, 3, 64, false, true, access - 8 * 20), 0, 20);
+  push(make(load_ff(64, 24, 10), 64, 3, 64, true, false, access), 5, 0);
+
+  // Segment forms: vlseg3e16ff with segment 5 on the faulting page, and
+  // vlseg2e64ff faulting in its first segment
+  push(make(load(16, 8, 10, UNIT, kLumopFirst, true, 3), 16, 1, 64, true, true, segment - 6 * 5), 0,
+       5);
+  push(make(load(64, 16, 10, UNIT, kLumopFirst, true, 2), 64, 2, 32, false, false, segment - 8), 13,
+       0);
+
+  // An ordinary load over a page fault traps at its element
+  push(make(load(64, 24, 10), 64, 3, 64, true, true, plain - 8 * 5), 13, 5);
   dump_registers(h);
-  return finish(h);
+  bool passed = finish_forms(h, {"fault-only-first load", "fault-only-first segment load"});
+
+  for (const Expected &e : expected) {
+    bool found = false;
+    for (const Harness::Trap &trap : h.traps)
+      if (trap.prog == e.prog) found = trap.cause == e.cause && trap.vstart == e.value;
+    h.checker.expect(found, h.cycle(),
+                     "program index " + std::to_string(e.prog) + " did not " +
+                         (e.cause ? "trap with cause " + std::to_string(e.cause)
+                                  : std::string("trim vl to ") + std::to_string(e.value)));
+  }
+  return passed && !h.checker.failed();
 }
 
 bool test_axi_errors(Harness &h) {
@@ -620,15 +698,27 @@ bool test_bw_vle64(Harness &h) {
   return !h.checker.failed();
 }
 
+// The four groups are loaded with random data outside the window, so every
+// W beat of a store differs from its neighbours and the memory compare
+// catches a misordered beat
 bool test_bw_vse64(Harness &h) {
   bandwidth_setup(h);
-  for (unsigned k = 0; k < 32; k++)
-    h.program.push_back({make(store(64, 8 * (k % 4), 10), 64, 3, 64, false, false, kStream + 512 * k)});
+  std::vector<uint8_t> image(2048);
+  for (auto &byte : image) byte = uint8_t(h.rng.next());
+  h.preload(kStream + 0x10000, image);
+  for (unsigned k = 0; k < 4; k++)
+    h.program.push_back({make(load(64, 8 * k, 10), 64, 3, 64, false, false, kStream + 0x10000 + 512 * k)});
   h.reset(8, true);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
   h.run_until_done();
+  if (h.checker.failed()) return false;
+
+  size_t first = h.program.size();
+  for (unsigned k = 0; k < 32; k++)
+    h.program.push_back({make(store(64, 8 * (k % 4), 10), 64, 3, 64, false, false, kStream + 512 * k)});
+  h.run_until_done();
   h.final_checks();
-  uint64_t window = h.last_w_cycle - h.dispatch_cycles[0] + 1;
+  uint64_t window = h.last_w_cycle - h.dispatch_cycles[first] + 1;
   double   rate   = 16384.0 / double(window) / 32.0;
   std::printf("TARGET vse64 LMUL 8 over 16 KiB: %llu cycles, %.1f%% of 32 B/cycle (target >= 90%%)\n",
               (unsigned long long)window, 100.0 * rate);
@@ -658,13 +748,13 @@ bool test_kill_latency(Harness &h) {
   h.reset(8, true);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
 
-  // Wrong path: 24 vle64 at LMUL 1, each starting 32 bytes before a 4 KiB
-  // boundary so that it needs two reads. LMUL 1 keeps them within the free
-  // physical registers.
+  // Wrong path: 24 vle64 at LMUL 1, each starting 32 bytes before a
+  // 128-byte boundary of one page so that it needs two reads. LMUL 1 keeps
+  // them within the free physical registers.
   unsigned wrong = 0;
   h.wrong_path = [&wrong]() {
     ncv::Request r = make(load(64, 8 + wrong % 24, 10), 64, 0, 8, false, false,
-                          kStream + 0x1000 * (wrong + 1) - 32);
+                          kStream + 0x80 * (2 * wrong + 1) - 32);
     wrong++;
     return r;
   };
@@ -758,15 +848,16 @@ bool test_policy_lmul8(Harness &h) {
       h.program.push_back({masking});
       bool         is_store = h.rng.chance(0.4);
       Mop          mop      = h.rng.chance(0.5) ? INDEX_ORD : INDEX_UNORD;
-      uint32_t     insn     = is_store ? store(index_eew, data_reg, 10, INDEX_ORD, index_reg, false)
+      uint32_t     insn     = is_store ? store(index_eew, data_reg, 10, mop, index_reg, false)
                                        : load(index_eew, data_reg, 10, mop, index_reg, false);
       ncv::Request r = make(insn, 64, 0, 0, vta, vma, kData + 0x8000 + 64 * h.rng.below(8));
-      r.vl = h.rng.range(0, 8);
+      r.vl = h.rng.range(1, 8);
       h.program.push_back({r});
     }
   }
   dump_registers(h);
-  return finish(h);
+  return finish_forms(h, {"ordered indexed load", "unordered indexed load", "ordered indexed store",
+                          "unordered indexed store"});
 }
 
 // Ordered scatter with repeated addresses: the last element wins and every
@@ -787,7 +878,7 @@ bool test_scatter_repeat(Harness &h) {
                             kData + 0x200)});
   h.program.push_back({make(load(64, 0, 10), 64, 0, 8, false, false, kData + 0x100)});
   dump_registers(h);
-  return finish(h);
+  return finish_forms(h, {"ordered indexed store"});
 }
 
 // A kill while a gather is half returned, then the same region is read on
@@ -827,6 +918,7 @@ bool test_kill_gather(Harness &h) {
   dump_registers(h);
   h.run_until_done();
   if (!h.checker.failed()) h.final_checks();
+  h.expect_forms_executed({"unordered indexed load"});
   return !h.checker.failed();
 }
 
@@ -1010,6 +1102,447 @@ bool test_secded_double(Harness &h) {
   return !h.checker.failed();
 }
 
+// ----------------------------------------------------------------------------
+// Directed strided, indexed and segment accesses
+// ----------------------------------------------------------------------------
+
+struct AccessForm {
+  bool     store = false;
+  Mop      mop   = UNIT;
+  unsigned eew   = 64;  // data EEW, index EEW for indexed forms
+  unsigned nf    = 1;
+};
+
+// Strides in units of the segment size, with page-crossing and odd ones
+int64_t pick_stride(Rng &rng, unsigned segment_bytes, uint64_t vl) {
+  int64_t stride = 0;
+  switch (rng.below(6)) {
+    case 0: stride = 0; break;
+    case 1: stride = int64_t(segment_bytes); break;
+    case 2: stride = int64_t(segment_bytes) * int64_t(rng.range(2, 9)); break;
+    case 3: stride = 4096 + 8 * int64_t(rng.range(1, 8)); break;
+    case 4: stride = int64_t(segment_bytes) + int64_t(rng.range(1, 7)); break;
+    default: stride = int64_t(rng.range(1, 300)); break;
+  }
+  if (rng.chance(0.4)) stride = -stride;
+
+  // Every element stays within 24 KiB of the base
+  while (vl > 1 && uint64_t(stride < 0 ? -stride : stride) * (vl - 1) > 0x6000) stride /= 2;
+  return stride;
+}
+
+// Appends one access of the form at the given SEW and LMUL, with random
+// registers, mask, policies, vl, vstart and base. Index groups are masked
+// first so that offsets stay below 16 KiB. Returns false when no register
+// choice makes it legal.
+bool push_access(Harness &h, const AccessForm &form, unsigned sew, int lmul) {
+  Rng &rng = h.rng;
+  for (unsigned attempt = 0; attempt < 400; attempt++) {
+    bool     indexed = form.mop == INDEX_ORD || form.mop == INDEX_UNORD;
+    unsigned reg     = unsigned(rng.below(32));
+    unsigned index   = unsigned(rng.below(32));
+    bool     vm      = rng.chance(0.6);
+    unsigned field   = indexed ? index : form.mop == STRIDED ? 11 : 0;
+    uint32_t insn    = form.store ? store(form.eew, reg, 10, form.mop, field, vm, form.nf)
+                                  : load(form.eew, reg, 10, form.mop, field, vm, form.nf);
+    ncv::Request r = make(insn, sew, lmul, 0, rng.chance(0.5), rng.chance(0.5));
+    ncv::Decoded d = ncv::decode(r.insn, r.vtype);
+    if (!d.legal) continue;
+
+    r.vl = random_vl(rng, r.vtype);
+    if (rng.chance(0.1) && r.vl > 1) r.vstart = rng.below(r.vl);
+    const ncv::Operand &data = form.store ? d.src3 : d.dst;
+    unsigned segment    = form.nf * data.eew / 8;
+    int64_t  stride     = form.mop == STRIDED ? pick_stride(rng, segment, r.vl) : 0;
+    r.rs2               = uint64_t(stride);
+
+    // Base near the middle of a region, misaligned in one case out of four,
+    // in the 4 KiB pages or in the 1 GiB page
+    uint64_t region = rng.chance(0.25) ? kHuge : kData;
+    r.rs1           = region + 0x7000 + rng.below(0x2000);
+    r.rs1 &= rng.chance(0.75) ? ~uint64_t(data.eew / 8 - 1) : ~0ull;
+
+    if (indexed) {
+      uint64_t mask = d.src2.eew == 8 ? 0xff : 0x3ff8;
+      ncv::Request masking = make(opv(0x09, IVX, d.src2.reg, d.src2.reg, 12), d.src2.eew,
+                                  d.src2.emul, 0, false, false, mask);
+      masking.vl = ncv::vlmax(masking.vtype);
+      h.program.push_back({masking});
+    }
+    if (h.verbose)
+      std::printf("program %zu: insn %08x base %llx stride %lld vl %llu vstart %llu vtype %llx\n",
+                  h.program.size(), r.insn, (unsigned long long)r.rs1, (long long)stride,
+                  (unsigned long long)r.vl, (unsigned long long)r.vstart,
+                  (unsigned long long)r.vtype.raw);
+    h.program.push_back({r});
+    return true;
+  }
+  return false;
+}
+
+// Legal SEW for a data or index EEW at an LMUL, -1 when none
+int sew_for(Rng &rng, unsigned eew, int lmul, bool indexed, unsigned nf) {
+  std::vector<unsigned> choices;
+  for (unsigned sew = 8; sew <= 64; sew *= 2) {
+    int emul = lmul + int(__builtin_ctz(eew)) - int(__builtin_ctz(sew));
+    int data = indexed ? lmul : emul;
+    if (lmul < 0 && sew > (64u >> -lmul)) continue;
+    if (emul < -3 || emul > 3) continue;
+    if (int(nf) * (1 << std::max(data, 0)) > 8) continue;
+    choices.push_back(sew);
+  }
+  return choices.empty() ? -1 : int(choices[rng.below(choices.size())]);
+}
+
+void directed_setup(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+}
+
+// Strided loads and stores at every EEW and LMUL, with zero, negative,
+// odd and page-crossing strides
+bool test_mem_strided(Harness &h) {
+  directed_setup(h);
+  unsigned count = 0;
+  for (unsigned eew = 8; eew <= 64; eew *= 2)
+    for (int lmul = -3; lmul <= 3; lmul++)
+      for (bool is_store : {false, true}) {
+        int sew = sew_for(h.rng, eew, lmul, false, 1);
+        if (sew < 0) continue;
+        AccessForm form{is_store, STRIDED, eew, 1};
+        count += push_access(h, form, unsigned(sew), lmul);
+        if (h.rng.chance(0.3)) h.program.push_back({random_int(h.rng, 0.0)});
+      }
+  std::printf("%u strided accesses\n", count);
+  dump_registers(h);
+  return finish_forms(h, {"strided load", "strided store"});
+}
+
+// Ordered and unordered gathers and scatters for every index EEW and SEW,
+// fractional index EMUL included
+bool test_mem_indexed(Harness &h) {
+  directed_setup(h);
+  unsigned count = 0;
+  for (unsigned eew = 8; eew <= 64; eew *= 2)
+    for (unsigned sew = 8; sew <= 64; sew *= 2)
+      for (unsigned kind = 0; kind < 4; kind++) {
+        std::vector<int> lmuls;
+        for (int lmul = -3; lmul <= 3; lmul++) {
+          int emul = lmul + int(__builtin_ctz(eew)) - int(__builtin_ctz(sew));
+          if (lmul < 0 && sew > (64u >> -lmul)) continue;
+          if (emul >= -3 && emul <= 3) lmuls.push_back(lmul);
+        }
+        int        lmul = lmuls[h.rng.below(lmuls.size())];
+        AccessForm form{kind >= 2, kind % 2 ? INDEX_ORD : INDEX_UNORD, eew, 1};
+        count += push_access(h, form, sew, lmul);
+      }
+  std::printf("%u indexed accesses\n", count);
+  dump_registers(h);
+  return finish_forms(h, {"ordered indexed load", "ordered indexed store", "unordered indexed load",
+                          "unordered indexed store"});
+}
+
+// Unit-stride, strided and indexed segment accesses with two to eight fields
+bool test_mem_segment(Harness &h) {
+  directed_setup(h);
+  unsigned count = 0;
+  const Mop mops[] = {UNIT, STRIDED, INDEX_ORD, INDEX_UNORD};
+  for (unsigned nf = 2; nf <= 8; nf++)
+    for (Mop mop : mops)
+      for (bool is_store : {false, true}) {
+        bool indexed = mop == INDEX_ORD || mop == INDEX_UNORD;
+        for (unsigned attempt = 0; attempt < 20; attempt++) {
+          unsigned eew  = 8u << h.rng.below(4);
+          int      lmul = int(h.rng.range(0, 6)) - 3;
+          int      sew  = sew_for(h.rng, eew, lmul, indexed, nf);
+          if (sew < 0) continue;
+          AccessForm form{is_store, mop, eew, nf};
+          if (push_access(h, form, unsigned(sew), lmul)) {
+            count++;
+            break;
+          }
+        }
+      }
+  std::printf("%u segment accesses\n", count);
+  dump_registers(h);
+  return finish_forms(h, {"unit-stride segment load", "unit-stride segment store",
+                          "strided segment load", "strided segment store",
+                          "ordered indexed segment load", "ordered indexed segment store",
+                          "unordered indexed segment load", "unordered indexed segment store"});
+}
+
+// ----------------------------------------------------------------------------
+// Faults on strided, indexed and segment accesses
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kFaultRegion = 0xc0000000ull;  // 32 KiB per case
+constexpr uint64_t kCaseBytes   = 0x8000;
+constexpr uint64_t kIndexTable  = 0x81001000ull;  // in the kInit pages
+
+enum class FaultKind { Page, Access, SlvErr, DecErr };
+
+struct FaultCase {
+  unsigned  form     = 0;  // gather, scatter, strided load, strided store, segment load, segment store
+  FaultKind kind     = FaultKind::Page;
+  unsigned  element  = 0;
+  size_t    prog     = 0;
+  uint64_t  address  = 0;  // first byte of the faulting element
+};
+
+const char *const kFaultForms[] = {"gather", "scatter", "strided load", "strided store",
+                                   "segment load", "segment store"};
+
+// Appends the access of one case at SEW 64, LMUL 1 and vl 8, with element e
+// alone on page e of its region (page 1 for the segment forms)
+void push_fault_case(Harness &h, FaultCase &c, unsigned number) {
+  uint64_t region = kFaultRegion + number * kCaseBytes;
+  bool     is_store = c.form % 2 == 1;
+  uint64_t base     = region + 8 * h.rng.below(4);
+  std::vector<uint64_t> offsets(8);
+  switch (c.form) {
+    case 0:
+    case 1: {
+      for (unsigned e = 0; e < 8; e++) offsets[e] = 4096 * e + 32 * h.rng.below(100);
+      std::vector<uint8_t> table(64);
+      for (unsigned e = 0; e < 8; e++)
+        for (unsigned b = 0; b < 8; b++) table[8 * e + b] = uint8_t(offsets[e] >> (8 * b));
+      h.preload(kIndexTable + 64 * number, table);
+      h.program.push_back({make(load(64, 16, 10), 64, 0, 8, false, false, kIndexTable + 64 * number)});
+      uint32_t insn = is_store ? store(64, 8, 10, INDEX_ORD, 16) : load(64, 8, 10, INDEX_UNORD, 16);
+      c.prog        = h.program.size();
+      h.program.push_back({make(insn, 64, 0, 8, true, true, base)});
+      c.address = base + offsets[c.element];
+      break;
+    }
+    case 2:
+    case 3: {
+      uint64_t stride = 4096 + 64;
+      uint32_t insn   = is_store ? store(64, 8, 10, STRIDED, 11) : load(64, 8, 10, STRIDED, 11);
+      c.prog          = h.program.size();
+      h.program.push_back({make(insn, 64, 0, 8, true, true, base, stride)});
+      c.address = base + c.element * stride;
+      break;
+    }
+    default: {
+      // Three 64-bit fields, segment e starting the second page
+      base          = region + 4096 - 24 * c.element;
+      uint32_t insn = is_store ? store(64, 8, 10, UNIT, 0, true, 3) : load(64, 8, 10, UNIT, 0, true, 3);
+      c.prog        = h.program.size();
+      h.program.push_back({make(insn, 64, 0, 8, true, true, base)});
+      c.address = region + 4096;
+      break;
+    }
+  }
+}
+
+void inject_fault(Harness &h, const FaultCase &c) {
+  bool     is_store = c.form % 2 == 1;
+  uint64_t block    = c.address & ~31ull;
+  switch (c.kind) {
+    case FaultKind::Page: h.pages.set_fault(c.address, 1); break;
+    case FaultKind::Access: h.pages.set_fault(c.address, 2); break;
+    default: {
+      unsigned resp = c.kind == FaultKind::SlvErr ? 2 : 3;
+      if (is_store) h.phys.write_error_blocks[block] = resp;
+      else h.phys.read_error_blocks[block] = resp;
+      break;
+    }
+  }
+}
+
+// Page faults, access faults, SLVERR and DECERR at element 0 and at a later
+// element of each form. Every faulting access is restarted from vstart by
+// the host, and the final memory must equal a run without faults. Store
+// responses with an error are not precise and are only logged.
+bool test_mem_faults(Harness &h) {
+  h.pages.map(kFaultRegion, kFaultRegion, 48 * kCaseBytes, PAGE_4K);
+  standard_map(h);
+  std::vector<uint8_t> data(48 * kCaseBytes);
+  for (auto &byte : data) byte = uint8_t(h.rng.next());
+  h.preload(kFaultRegion, data);
+
+  std::vector<FaultCase> cases;
+  for (unsigned form = 0; form < 6; form++)
+    for (unsigned kind = 0; kind < 4; kind++)
+      for (unsigned later = 0; later < 2; later++) {
+        FaultCase c;
+        c.form    = form;
+        c.kind    = FaultKind(kind);
+        c.element = later ? unsigned(h.rng.range(1, 7)) : 0;
+        cases.push_back(c);
+      }
+  init_registers(h);
+  for (unsigned k = 0; k < cases.size(); k++) {
+    push_fault_case(h, cases[k], k);
+    if (cases[k].form % 2 == 0) dump_registers(h);
+  }
+  dump_registers(h);
+  std::vector<ProgramEntry> program = h.program;
+  for (const FaultCase &c : cases) inject_fault(h, c);
+  std::set<uint64_t> write_errors;
+  for (auto &entry : h.phys.write_error_blocks) write_errors.insert(entry.first);
+
+  bool passed = finish(h);
+  h.expect_forms_executed({"unordered indexed load", "ordered indexed store", "strided load",
+                           "strided store", "unit-stride segment load",
+                           "unit-stride segment store"});
+
+  // Each precise fault trapped at its element, each write error was logged
+  unsigned write_error_cases = 0;
+  for (const FaultCase &c : cases) {
+    bool     is_store = c.form % 2 == 1;
+    unsigned cause    = is_store ? 0 : 5;
+    if (c.kind == FaultKind::Page) cause = is_store ? 15 : 13;
+    if (c.kind == FaultKind::Access) cause = is_store ? 7 : 5;
+    if (!cause) write_error_cases++;
+    bool found = false;
+    for (const Harness::Trap &trap : h.traps)
+      if (trap.prog == c.prog) found = trap.cause == cause && trap.vstart == c.element;
+    if (cause)
+      h.checker.expect(found, h.cycle(),
+                       std::string(kFaultForms[c.form]) + " with fault kind " +
+                           std::to_string(unsigned(c.kind)) + " did not trap with cause " +
+                           std::to_string(cause) + " at element " + std::to_string(c.element));
+  }
+  uint32_t logged = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_WR_ERR));
+  std::printf("%zu fault cases, %zu traps, %u write errors logged of %u\n", cases.size(),
+              h.traps.size(), logged, write_error_cases);
+  h.checker.expect(logged == write_error_cases, h.cycle(),
+                   "write error count " + std::to_string(logged));
+  h.apb_write(NCV_RAS_IRQ_STATUS_OFFSET, NCV_RAS_CLASS_MASK);
+  h.apb_write(NCV_RAS_LOG_STATUS_OFFSET, NCV_RAS_LOG_VALID);
+  if (h.checker.failed()) return false;
+
+  // The same program without faults, from the same memory
+  std::unordered_map<uint64_t, uint8_t> faulted;
+  for (auto &entry : h.phys.contents()) faulted[entry.first] = entry.second;
+  h.phys.write_error_blocks.clear();
+  h.preload(kFaultRegion, data);
+  h.new_program();
+  h.program = program;
+  h.traps.clear();
+  passed = finish(h);
+  unsigned differ = 0;
+  for (auto &entry : faulted) {
+    if (write_errors.count(entry.first & ~31ull)) continue;
+    if (h.phys.read8(entry.first) != entry.second) differ++;
+  }
+  h.checker.expect(differ == 0, h.cycle(),
+                   std::to_string(differ) + " bytes differ from the run without faults");
+  h.checker.expect(h.traps.empty(), h.cycle(), "trap in the run without faults");
+  return passed && !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Poisoned index and store data words
+// ----------------------------------------------------------------------------
+
+// Flips two bits of the one lane word holding value. Returns false when the
+// value is not held in exactly one word.
+bool poison_word(Harness &h, VrfMacros &vrf, uint64_t value) {
+  std::vector<WordLocation> words = find_words(vrf, value);
+  h.checker.expect(words.size() == 1, h.cycle(),
+                   "word " + hex(value) + " found " + std::to_string(words.size()) + " times");
+  if (words.size() != 1) return false;
+  unsigned first  = unsigned(h.rng.below(VrfMacros::kWordBits));
+  unsigned second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) % VrfMacros::kWordBits;
+  vrf.flip(words[0].preg, words[0].beat, words[0].lane, first);
+  vrf.flip(words[0].preg, words[0].beat, words[0].lane, second);
+  std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, words[0].preg,
+              words[0].beat, words[0].lane);
+  return true;
+}
+
+// Checks that the poisoned word was counted, clears the RAS status and
+// compares memory
+bool poison_finish(Harness &h) {
+  if (h.checker.failed()) return false;
+  for (unsigned k = 0; k < 4; k++) h.step();
+  uint32_t ue = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_VRF_UE));
+  std::printf("VRF_UE count %u\n", ue);
+  h.checker.expect(ue >= 1, h.cycle(), "poisoned word not counted as VRF_UE");
+  h.apb_write(NCV_RAS_IRQ_STATUS_OFFSET, NCV_RAS_CLASS_MASK);
+  h.apb_write(NCV_RAS_LOG_STATUS_OFFSET, NCV_RAS_LOG_VALID);
+  h.step();
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+// Whole-register stores of every group but the poisoned one at v16
+void dump_clean_groups(Harness &h, unsigned poisoned) {
+  for (unsigned reg = 0; reg < 32; reg += 8)
+    if (reg != poisoned)
+      h.program.push_back({make(store_whole(reg, 10, 8), 64, 0, 0, false, false, kScratch + reg * 64)});
+}
+
+// A double-bit error in one index word of v16: the gather and then the
+// ordered scatter that use it fault with cause 19 at that element, send
+// nothing for it and keep the elements below
+bool test_poison_index(Harness &h) {
+  VrfMacros vrf;
+  if (!secded_start(h, vrf)) return false;
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  std::vector<uint8_t> table(64);
+  std::vector<uint64_t> offsets;
+  while (offsets.size() < 8) {
+    uint64_t offset = 0x10000000ull | (8 * h.rng.below(0x800));
+    if (std::find(offsets.begin(), offsets.end(), offset) == offsets.end()) offsets.push_back(offset);
+  }
+  for (unsigned e = 0; e < 8; e++)
+    for (unsigned b = 0; b < 8; b++) table[8 * e + b] = uint8_t(offsets[e] >> (8 * b));
+  h.preload(kData + 0xf000, table);
+  h.program.push_back({make(load(64, 16, 10), 64, 0, 8, false, false, kData + 0xf000)});
+  h.run_until_done();
+  for (unsigned k = 0; k < 8; k++) h.step();
+  if (h.checker.failed()) return false;
+
+  unsigned element = unsigned(h.rng.range(1, 7));
+  if (!poison_word(h, vrf, offsets[element])) return false;
+  std::printf("poisoned index element %u\n", element);
+
+  // Offsets carry bit 28, so the base brings them back into the data pages
+  uint64_t base = kData + 0x4000 - 0x10000000ull;
+  h.hw_error_at[h.program.size()] = element;
+  h.program.push_back({make(load(64, 8, 10, INDEX_UNORD, 16), 64, 0, 8, true, true, base)});
+  h.hw_error_at[h.program.size()] = element;
+  h.program.push_back({make(store(64, 24, 10, INDEX_ORD, 16), 64, 0, 8, true, true, base)});
+  dump_clean_groups(h, 16);
+  h.run_until_done();
+  h.expect_forms_executed({"unordered indexed load", "ordered indexed store"});
+  return poison_finish(h);
+}
+
+// A double-bit error in one data word of a vse64: the store completes with
+// a hardware error at that element and writes only the elements below
+bool test_poison_store(Harness &h) {
+  VrfMacros vrf;
+  if (!secded_start(h, vrf)) return false;
+  standard_map(h);
+  init_registers(h);
+  std::vector<uint64_t> values;
+  while (values.size() < 8) values.push_back(h.rng.next());
+  std::vector<uint8_t> bytes(64);
+  for (unsigned e = 0; e < 8; e++)
+    for (unsigned b = 0; b < 8; b++) bytes[8 * e + b] = uint8_t(values[e] >> (8 * b));
+  h.preload(kData + 0xe000, bytes);
+  h.program.push_back({make(load(64, 16, 10), 64, 0, 8, false, false, kData + 0xe000)});
+  h.run_until_done();
+  for (unsigned k = 0; k < 8; k++) h.step();
+  if (h.checker.failed()) return false;
+
+  unsigned element = unsigned(h.rng.range(1, 7));
+  if (!poison_word(h, vrf, values[element])) return false;
+  std::printf("poisoned data element %u\n", element);
+  h.hw_error_at[h.program.size()] = element;
+  h.program.push_back({make(store(64, 16, 10), 64, 0, 8, false, false, kData + 0xd000)});
+  dump_clean_groups(h, 16);
+  h.run_until_done();
+  return poison_finish(h);
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -1043,6 +1576,24 @@ const std::map<std::string, TestFunction> &tests() {
       {"secded_double", test_secded_double},
       {"watchdog", test_watchdog},
       {"fma_chain", test_fma_chain}, {"gather", test_gather},
+      {"mem_strided", test_mem_strided},
+      {"mem_indexed", test_mem_indexed},
+      {"mem_segment", test_mem_segment},
+      {"mem_faults", test_mem_faults},
+      {"poison_index", test_poison_index},
+      {"poison_store", test_poison_store},
+      {"reads_outstanding", test_reads_outstanding},
+      {"r2_kill_producer", test_r2_kill_producer},
+      {"r2_report_last_write", test_r2_report_last_write},
+      {"r3_mixed_lmul", test_r3_mixed_lmul},
+      {"secded_fma", test_secded_fma},
+      {"secded_reduction", test_secded_reduction},
+      {"secded_fp_reduction", test_secded_fp_reduction},
+      {"secded_fp_reduction_sources", test_secded_fp_reduction_sources},
+      {"random_fp_reduction", test_random_fp_reduction},
+      {"random_fp_reduction_spec", test_random_fp_reduction_spec},
+      {"random_fp_reduction_kill_all", test_random_fp_reduction_kill_all},
+      {"ras_collisions", test_ras_collisions},
   };
   return registry;
 }

@@ -490,13 +490,12 @@ class Decoder {
       return fail("FP at SEW 8 or 16 needs Zvfh");
     }
 
-    // Unordered sums depend on the unit's addition order and are not modeled
     switch (f6) {
-      case 0x01: d_.modeled = false; return reduction(false);
+      case 0x01:
       case 0x03:
       case 0x05:
       case 0x07: return reduction(false);
-      case 0x31: d_.modeled = false; return reduction(true);
+      case 0x31:
       case 0x33: return reduction(true);
       case 0x0e:
         single_width(false);

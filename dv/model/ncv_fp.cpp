@@ -5,6 +5,8 @@
 
 #include "ncv_fp.h"
 
+#include <optional>
+
 namespace ncv {
 namespace {
 
@@ -635,6 +637,56 @@ uint64_t fp_rsqrt7(FpFormat fmt, uint64_t a, unsigned &flags) {
   int64_t  out_exp = (3 * int64_t(p.bias()) - 1 - exp) / 2;
   uint64_t out_sig = uint64_t(kRsqrt7[index]) << (p.frac_bits - 7);
   return (uint64_t(out_exp) << p.frac_bits) | out_sig;
+}
+
+// ----------------------------------------------------------------------------
+// Reduction tree
+// ----------------------------------------------------------------------------
+
+uint64_t fp_reduce_tree(FpFormat fmt, FpReduceOp op, uint64_t scalar,
+                        const std::vector<uint64_t> &elements, const std::vector<bool> &active,
+                        unsigned rm, unsigned &flags) {
+  using Partial          = std::optional<uint64_t>;
+  constexpr unsigned kSlots = 4;
+  const unsigned     words  = fmt == FpFormat::F32 ? 8 : 4;
+
+  auto combine = [&](uint64_t a, uint64_t b) {
+    switch (op) {
+      case FpReduceOp::Min: return fp_min(fmt, a, b, flags);
+      case FpReduceOp::Max: return fp_max(fmt, a, b, flags);
+      default: return fp_add(fmt, a, b, rm, flags);
+    }
+  };
+
+  // An empty side passes the other through unrounded
+  auto node = [&](const Partial &a, const Partial &b) -> Partial {
+    if (a && b) return combine(*a, *b);
+    return a ? a : b;
+  };
+
+  // Partial sums, the first element of a word stored as it is
+  Partial partial[kSlots][8];
+  for (size_t i = 0; i < elements.size(); i++) {
+    if (!active[i]) continue;
+    size_t   group = i / words;
+    unsigned word  = unsigned(i % words);
+    Partial &slot  = partial[group % kSlots][word];
+    slot           = slot ? combine(*slot, elements[i]) : elements[i];
+  }
+
+  // Slots, then lanes, then the halves of lane 0
+  Partial result[8];
+  for (unsigned w = 0; w < words; w++) {
+    Partial low  = node(partial[0][w], partial[1][w]);
+    Partial high = node(partial[2][w], partial[3][w]);
+    result[w]    = node(low, high);
+  }
+  if (words == 8)
+    for (unsigned w = 0; w < 4; w++) result[w] = node(result[w], result[w + 4]);
+  for (unsigned w = 0; w < 2; w++) result[w] = node(result[w], result[w + 2]);
+  result[0] = node(result[0], result[1]);
+
+  return result[0] ? combine(scalar, *result[0]) : scalar;
 }
 
 }  // namespace ncv

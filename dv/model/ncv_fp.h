@@ -6,6 +6,7 @@
 #pragma once
 
 #include <cstdint>
+#include <vector>
 
 namespace ncv {
 
@@ -72,6 +73,18 @@ uint64_t fp_from_int(FpFormat fmt, uint64_t value, unsigned bits, bool is_signed
                      unsigned &flags);
 uint64_t fp_to_int(FpFormat fmt, uint64_t a, unsigned bits, bool is_signed, unsigned rm,
                    unsigned &flags);
+
+// ----------------------------------------------------------------------------
+// Reduction tree of the permutation unit
+// ----------------------------------------------------------------------------
+
+enum class FpReduceOp { Sum, Min, Max };
+
+// Four slots of one beat each, words of the format's width, a fixed fold and
+// vs1[0] last. Elements are in index order, already widened for vfwredusum.
+uint64_t fp_reduce_tree(FpFormat fmt, FpReduceOp op, uint64_t scalar,
+                        const std::vector<uint64_t> &elements, const std::vector<bool> &active,
+                        unsigned rm, unsigned &flags);
 
 bool     fp_is_nan(FpFormat fmt, uint64_t a);
 bool     fp_is_snan(FpFormat fmt, uint64_t a);

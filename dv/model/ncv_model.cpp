@@ -6,6 +6,7 @@
 #include "ncv_model.h"
 
 #include <algorithm>
+#include <vector>
 
 #include "ncv_fp.h"
 #include "ncv_unbuilt.h"
@@ -164,6 +165,11 @@ Completion Model::execute(const Request &request, Memory &memory) {
   Completion completion;
   Decoded    d = decode(request.insn, request.vtype, request.frm);
 
+  // An injected fault applies to this instruction only
+  int64_t  fault_element = inject_fault_element;
+  unsigned fault_cause   = inject_fault_cause;
+  inject_fault_element   = -1;
+
   // Illegal and not-built encodings report vstart 0 and leave the CSR alone
   bool not_built = trap_unbuilt && d.legal && unbuilt(d);
   if (!d.legal || not_built || (d.requires_vstart0 && request.vstart != 0)) {
@@ -197,8 +203,8 @@ Completion Model::execute(const Request &request, Memory &memory) {
   switch (d.kind) {
     case Kind::IntArith: exec_int(d, c); break;
     case Kind::FpArith: exec_fp(d, c); break;
-    case Kind::Load: exec_load(d, c, memory); break;
-    case Kind::Store: exec_store(d, c, memory); break;
+    case Kind::Load: exec_load(d, c, memory, fault_element, fault_cause); break;
+    case Kind::Store: exec_store(d, c, memory, fault_element, fault_cause); break;
     default: break;
   }
 
@@ -833,31 +839,36 @@ void Model::exec_fp(const Decoded &d, Context &c) {
       }
       return;
     }
+    // Ordered sums in element order, the rest through the unit's fold
+    case 0x01:
     case 0x03:
     case 0x05:
-    case 0x07: {
-      uint64_t result = c.src(d.vs1, sew, 0);
-      for (unsigned i = unsigned(c.vstart); i < c.vl; i++) {
-        if (!active(i)) continue;
-        if (f6 == 0x03) result = fp_add(fmt, result, a(i), rm, flags);
-        if (f6 == 0x05) result = fp_min(fmt, result, a(i), flags);
-        if (f6 == 0x07) result = fp_max(fmt, result, a(i), flags);
-      }
-      set_element(d.vd, sew, 0, result);
-      if (c.vta)
-        for (unsigned i = 1; i < kVlen / sew; i++) write_agnostic(d.vd, sew, i);
-      return;
-    }
+    case 0x07:
+    case 0x31:
     case 0x33: {
-      uint64_t result = c.src(d.vs1, 64, 0);
+      const bool     widen  = f6 >= 0x30;
+      const unsigned width  = widen ? 64 : sew;
+      const FpFormat accfmt = fp_format(width);
+      uint64_t       result = c.src(d.vs1, width, 0);
+      std::vector<uint64_t> elements;
+      std::vector<bool>     taken;
       for (unsigned i = unsigned(c.vstart); i < c.vl; i++) {
-        if (!active(i)) continue;
-        uint64_t wide = fp_widen(a(i), flags);
-        result        = fp_add(FpFormat::F64, result, wide, rm, flags);
+        bool     on    = active(i);
+        uint64_t value = on && widen ? fp_widen(a(i), flags) : a(i);
+        if (f6 == 0x03 || f6 == 0x33) {
+          if (on) result = fp_add(accfmt, result, value, rm, flags);
+        } else {
+          elements.push_back(value);
+          taken.push_back(on);
+        }
       }
-      set_element(d.vd, 64, 0, result);
+      if (f6 == 0x01 || f6 == 0x31)
+        result = fp_reduce_tree(accfmt, FpReduceOp::Sum, result, elements, taken, rm, flags);
+      if (f6 == 0x05) result = fp_reduce_tree(fmt, FpReduceOp::Min, result, elements, taken, rm, flags);
+      if (f6 == 0x07) result = fp_reduce_tree(fmt, FpReduceOp::Max, result, elements, taken, rm, flags);
+      set_element(d.vd, width, 0, result);
       if (c.vta)
-        for (unsigned i = 1; i < kVlen / 64; i++) write_agnostic(d.vd, 64, i);
+        for (unsigned i = 1; i < kVlen / width; i++) write_agnostic(d.vd, width, i);
       return;
     }
     case 0x17:
@@ -974,7 +985,8 @@ static Access field_access(const Decoded &d, const Request &r, const MemoryShape
   return Access{addr, unsigned(bytes)};
 }
 
-void Model::exec_load(const Decoded &d, Context &c, Memory &memory) {
+void Model::exec_load(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
+                      unsigned fault_cause) {
   MemoryShape shape = memory_shape(d, c.vl, c.sew);
   if (c.vstart >= shape.evl) return;
   auto active = [&](unsigned i) { return d.vm || c.src_mask(0, i); };
@@ -986,6 +998,7 @@ void Model::exec_load(const Decoded &d, Context &c, Memory &memory) {
   for (unsigned i = unsigned(c.vstart); i < shape.evl; i++) {
     if (!active(i)) continue;
     uint64_t index_value = d.indexed ? c.src(d.src2.reg, d.src2.eew, i) : 0;
+    if (int64_t(i) == fault_element) cause = fault_cause;
     for (unsigned f = 0; f < d.nf && !cause; f++) {
       Access access = field_access(d, c.request, shape, index_value, i, f);
       cause         = memory.check(access.address, access.bytes, false);
@@ -1003,7 +1016,8 @@ void Model::exec_load(const Decoded &d, Context &c, Memory &memory) {
     }
   }
 
-  bool trimmed = cause && d.ff && fault_at > 0;
+  // A hardware error traps even past element 0 of a fault-only-first load
+  bool trimmed = cause && d.ff && fault_at > 0 && cause != CAUSE_HARDWARE_ERROR;
   if (cause && !trimmed) {
     c.completion.exception = true;
     c.completion.cause     = cause;
@@ -1033,7 +1047,8 @@ void Model::exec_load(const Decoded &d, Context &c, Memory &memory) {
   }
 }
 
-void Model::exec_store(const Decoded &d, Context &c, Memory &memory) {
+void Model::exec_store(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
+                       unsigned fault_cause) {
   MemoryShape shape = memory_shape(d, c.vl, c.sew);
   if (c.vstart >= shape.evl) return;
   auto active = [&](unsigned i) { return d.vm || c.src_mask(0, i); };
@@ -1041,7 +1056,7 @@ void Model::exec_store(const Decoded &d, Context &c, Memory &memory) {
   for (unsigned i = unsigned(c.vstart); i < shape.evl; i++) {
     if (!active(i)) continue;
     uint64_t index_value = d.indexed ? c.src(d.src2.reg, d.src2.eew, i) : 0;
-    unsigned cause       = 0;
+    unsigned cause       = int64_t(i) == fault_element ? fault_cause : 0;
     for (unsigned f = 0; f < d.nf && !cause; f++) {
       Access access = field_access(d, c.request, shape, index_value, i, f);
       cause         = memory.check(access.address, access.bytes, true);

@@ -192,6 +192,11 @@ class Model {
   // Instructions in the not-built table trap with cause 2, as in the unit
   bool trap_unbuilt = false;
 
+  // The next load or store faults at this active element with this cause,
+  // as a poisoned index, address or data word makes it, -1 for none
+  int64_t  inject_fault_element = -1;
+  unsigned inject_fault_cause   = 0;
+
   // Accrued state, as the host would hold it
   unsigned fflags = 0;
   bool     vxsat  = false;
@@ -201,8 +206,10 @@ class Model {
 
   void exec_int(const Decoded &d, Context &c);
   void exec_fp(const Decoded &d, Context &c);
-  void exec_load(const Decoded &d, Context &c, Memory &memory);
-  void exec_store(const Decoded &d, Context &c, Memory &memory);
+  void exec_load(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
+                 unsigned fault_cause);
+  void exec_store(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
+                  unsigned fault_cause);
 
   void write_agnostic(unsigned reg, unsigned eew, unsigned index);
   void write_agnostic_mask(unsigned reg, unsigned index);

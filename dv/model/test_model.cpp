@@ -313,13 +313,11 @@ void test_unbuilt() {
       {opv(0x12, FVV, 4, 2, 0x03), 64, false, "vfcvt.f.x.v"},
       {opv(0x08, FVF, 3, 2, 1), 32, false, "vfsgnj.vf"},
       {opv(0x18, FVV, 4, 2, 1), 64, false, "vmfeq.vv"},
-      {opv(0x07, FVV, 3, 2, 1), 64, true, "vfredmax.vs"},
-      {opv(0x33, FVV, 4, 2, 1), 32, true, "vfwredosum.vs"},
-      {load(64, 8, 10, STRIDED, 11), 64, true, "vlse64.v"},
+      {load(64, 8, 10, STRIDED, 11), 64, false, "vlse64.v"},
       {load(64, 8, 10, INDEX_UNORD, 2), 64, true, "vluxei64.v"},
       {store(32, 8, 10, INDEX_ORD, 2), 32, true, "vsoxei32.v"},
       {load(32, 8, 10, UNIT, 0, true, 2), 32, true, "vlseg2e32.v"},
-      {load_ff(64, 8, 10), 64, true, "vle64ff.v"},
+      {load_ff(64, 8, 10), 64, false, "vle64ff.v"},
       {opv(0x00, FVV, 3, 2, 1), 64, false, "vfadd.vv"},
       {opv(0x2c, FVV, 3, 2, 1), 64, false, "vfmacc.vv"},
       {opv(0x10, FVV, 3, 2, 0), 64, false, "vfmv.f.s"},
@@ -600,6 +598,246 @@ void test_fp_more() {
   }
 }
 
+// ----------------------------------------------------------------------------
+// FP reductions
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kOne64      = 0x3ff0000000000000ull;
+constexpr uint64_t kTwo64      = 0x4000000000000000ull;
+constexpr uint64_t kTwo53      = 0x4340000000000000ull;
+constexpr uint64_t kMinusTwo53 = 0xc340000000000000ull;
+constexpr uint64_t kSnan64     = 0x7ff0000000000001ull;
+constexpr uint64_t kQnan64     = 0x7ff8000000000123ull;
+constexpr uint64_t kOne32      = 0x3f800000ull;
+constexpr uint64_t kTwo24      = 0x4b800000ull;
+constexpr uint64_t kMinusTwo24 = 0xcb800000ull;
+
+Completion reduce(Model &m, unsigned f6, unsigned sew, int lmul, uint64_t vl, unsigned rm = RM_RNE,
+                  bool vm = true) {
+  SparseMemory mem;
+  Request      r = request(opv(f6, FVV, 1, 8, 2, vm), sew, lmul, vl);
+  r.frm          = rm;
+  return m.execute(r, mem);
+}
+
+void test_fp_reductions() {
+  {
+    // 1 + 2^53 + 1 - 2^53: in element order both small terms round away
+    Model m;
+    m.set_element(2, 64, 0, kOne64);
+    m.set_element(8, 64, 0, kTwo53);
+    m.set_element(8, 64, 1, kOne64);
+    m.set_element(8, 64, 2, kMinusTwo53);
+    Completion c = reduce(m, 0x03, 64, 0, 3);
+    check_eq(m.element(1, 64, 0), 0, "vfredosum rounds in element order");
+    check_eq(c.fflags, FF_NX, "vfredosum inexact");
+
+    // Words 0 and 2 meet in the lane fold before word 1, so the sum is exact
+    c = reduce(m, 0x01, 64, 0, 3);
+    check_eq(m.element(1, 64, 0), kTwo64, "vfredusum folds lanes 0 and 2 first");
+    check_eq(c.fflags, 0, "vfredusum exact");
+  }
+  {
+    // Elements 0 and 16 share slot 0 word 0, element 4 is slot 1 word 0
+    Model m;
+    for (unsigned i = 0; i < 32; i++) m.set_element(8, 64, i, 0);
+    m.set_element(2, 64, 0, 0);
+    m.set_element(8, 64, 0, kTwo53);
+    m.set_element(8, 64, 16, kMinusTwo53);
+    m.set_element(8, 64, 4, kOne64);
+    Completion c = reduce(m, 0x01, 64, 2, 32);
+    check_eq(m.element(1, 64, 0), kOne64, "vfredusum slot of beat 4 is slot 0");
+    check_eq(c.fflags, 0, "vfredusum slot sum exact");
+  }
+  {
+    // FP32: words 0 and 4 (lanes 0 and 2) meet first, then words 0 and 2
+    Model m;
+    for (unsigned i = 0; i < 8; i++) m.set_element(8, 32, i, 0);
+    m.set_element(2, 32, 0, 0);
+    m.set_element(8, 32, 0, kTwo24);
+    m.set_element(8, 32, 4, kMinusTwo24);
+    m.set_element(8, 32, 1, kOne32);
+    m.set_element(8, 32, 2, kOne32);
+    Completion c = reduce(m, 0x01, 32, 0, 8);
+    check_eq(m.element(1, 32, 0), 0x40000000, "vfredusum FP32 word fold");
+    check_eq(c.fflags, 0, "vfredusum FP32 exact");
+    c = reduce(m, 0x03, 32, 0, 8);
+    check_eq(m.element(1, 32, 0), 0, "vfredosum FP32 in element order");
+    check_eq(c.fflags, FF_NX, "vfredosum FP32 inexact");
+  }
+  {
+    // Widening: elements 0 and 4 are word 0 of slots 0 and 1
+    Model m;
+    for (unsigned i = 0; i < 8; i++) m.set_element(8, 32, i, 0);
+    m.set_element(2, 64, 0, kOne64);
+    m.set_element(8, 32, 0, 0x5d800000);  // 2^60
+    m.set_element(8, 32, 4, 0xdd800000);  // -2^60
+    m.set_element(8, 32, 1, kOne32);
+    Completion c = reduce(m, 0x31, 32, 0, 5);
+    check_eq(m.element(1, 64, 0), kTwo64, "vfwredusum slots of the halves");
+    check_eq(c.fflags, 0, "vfwredusum exact");
+    c = reduce(m, 0x33, 32, 0, 5);
+    check_eq(m.element(1, 64, 0), 0, "vfwredosum in element order");
+    check_eq(c.fflags, FF_NX, "vfwredosum inexact");
+
+    // A signalling FP32 NaN converts to the canonical FP64 NaN with NV
+    m.set_element(8, 32, 2, 0x7f800001);
+    c = reduce(m, 0x33, 32, 0, 5);
+    check_eq(m.element(1, 64, 0), kCanonicalNan64, "vfwredosum sNaN element");
+    check_eq(c.fflags, FF_NV | FF_NX, "vfwredosum sNaN invalid");
+    c = reduce(m, 0x31, 32, 0, 5);
+    check_eq(m.element(1, 64, 0), kCanonicalNan64, "vfwredusum sNaN element");
+    check_eq(c.fflags, FF_NV, "vfwredusum sNaN invalid");
+
+    // FP32 2^-149 widens exactly to a normal FP64
+    m.set_element(8, 32, 0, 1);
+    m.set_element(2, 64, 0, 0);
+    c = reduce(m, 0x33, 32, 0, 1);
+    check_eq(m.element(1, 64, 0), 0x36a0000000000000ull, "vfwredosum widens a subnormal exactly");
+    check_eq(c.fflags, 0, "vfwredosum subnormal exact");
+  }
+  {
+    // Built: every FP reduction executes where the unit's unbuilt forms trap
+    for (unsigned f6 : {0x01u, 0x03u, 0x05u, 0x07u, 0x31u, 0x33u}) {
+      Model m;
+      m.trap_unbuilt = true;
+      Completion c   = reduce(m, f6, 32, 0, 4);
+      check(!c.exception && c.modeled, "FP reduction funct6 " + std::to_string(f6) + " executes");
+    }
+  }
+  {
+    // No active element: vs1[0] copied as it is, without flags
+    const unsigned ops[] = {0x01, 0x03, 0x05, 0x07};
+    for (unsigned f6 : ops) {
+      Model m;
+      m.set_element(0, 64, 0, 0);
+      m.set_element(2, 64, 0, kSnan64);
+      m.set_element(8, 64, 0, kOne64);
+      Completion c = reduce(m, f6, 64, 0, 4, RM_RNE, false);
+      check_eq(m.element(1, 64, 0), kSnan64, "no active element keeps vs1[0], funct6 " + std::to_string(f6));
+      check_eq(c.fflags, 0, "no active element raises no flag, funct6 " + std::to_string(f6));
+    }
+    for (unsigned f6 : {0x31u, 0x33u}) {
+      Model m;
+      m.set_element(0, 64, 0, 0);
+      m.set_element(2, 64, 0, kQnan64);
+      m.set_element(8, 32, 0, 0x7f800001);
+      Completion c = reduce(m, f6, 32, 0, 4, RM_RNE, false);
+      check_eq(m.element(1, 64, 0), kQnan64, "widening with no active element keeps vs1[0]");
+      check_eq(c.fflags, 0, "widening with no active element raises no flag");
+    }
+  }
+  {
+    // Masked: element 1 is off and never added
+    Model m;
+    m.set_element(0, 8, 0, 0x05);
+    m.set_element(2, 64, 0, kOne64);
+    m.set_element(8, 64, 0, kOne64);
+    m.set_element(8, 64, 1, kSnan64);
+    m.set_element(8, 64, 2, kOne64);
+    Completion c = reduce(m, 0x03, 64, 0, 3, RM_RNE, false);
+    check_eq(m.element(1, 64, 0), 0x4008000000000000ull, "masked vfredosum skips element 1");
+    check_eq(c.fflags, 0, "masked-off sNaN raises no flag");
+    c = reduce(m, 0x01, 64, 0, 3, RM_RNE, false);
+    check_eq(m.element(1, 64, 0), 0x4008000000000000ull, "masked vfredusum skips element 1");
+    check_eq(c.fflags, 0, "masked-off sNaN raises no flag in the fold");
+  }
+  {
+    // Minimum and maximum: NaNs lose, -0 below +0, sNaN raises NV
+    Model m;
+    m.set_element(8, 64, 0, kQnan64);
+    m.set_element(8, 64, 1, 0x8000000000000000ull);
+    m.set_element(8, 64, 2, 0);
+    m.set_element(8, 64, 3, kSnan64);
+    m.set_element(2, 64, 0, 0x7ff0000000000000ull);
+    Completion c = reduce(m, 0x05, 64, 0, 4);
+    check_eq(m.element(1, 64, 0), 0x8000000000000000ull, "vfredmin -0");
+    check_eq(c.fflags, FF_NV, "vfredmin sNaN invalid");
+    m.set_element(2, 64, 0, 0xfff0000000000000ull);
+    c = reduce(m, 0x07, 64, 0, 4);
+    check_eq(m.element(1, 64, 0), 0, "vfredmax +0");
+    check_eq(c.fflags, FF_NV, "vfredmax sNaN invalid");
+    m.set_element(8, 64, 1, kQnan64);
+    m.set_element(8, 64, 2, kQnan64);
+    m.set_element(8, 64, 3, kQnan64);
+    m.set_element(2, 64, 0, kQnan64);
+    c = reduce(m, 0x07, 64, 0, 4);
+    check_eq(m.element(1, 64, 0), kCanonicalNan64, "vfredmax of NaNs is the canonical NaN");
+    check_eq(c.fflags, 0, "vfredmax of quiet NaNs raises no flag");
+  }
+  {
+    // Signed zeros: the sum of -0 terms is -0, +0 and -0 give +0 except in RDN
+    Model m;
+    for (unsigned i = 0; i < 4; i++) m.set_element(8, 64, i, 0x8000000000000000ull);
+    m.set_element(2, 64, 0, 0x8000000000000000ull);
+    reduce(m, 0x01, 64, 0, 4);
+    check_eq(m.element(1, 64, 0), 0x8000000000000000ull, "vfredusum of -0 terms");
+    m.set_element(8, 64, 2, 0);
+    reduce(m, 0x01, 64, 0, 4);
+    check_eq(m.element(1, 64, 0), 0, "vfredusum of mixed zeros in RNE");
+    reduce(m, 0x01, 64, 0, 4, RM_RDN);
+    check_eq(m.element(1, 64, 0), 0x8000000000000000ull, "vfredusum of mixed zeros in RDN");
+  }
+
+  // Random vectors: the fold against an element-order fold where the order
+  // cannot matter (minimum, maximum and sums of small integers)
+  uint64_t state = 0x9e3779b97f4a7c15ull;
+  auto     next  = [&]() {
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  };
+  const uint64_t specials64[] = {0, 0x8000000000000000ull, 0x7ff0000000000000ull,
+                                 0xfff0000000000000ull, kQnan64, kSnan64, kCanonicalNan64, 1,
+                                 0x800fffffffffffffull, 0x0010000000000000ull, kOne64,
+                                 0xc000000000000000ull, 0x7fefffffffffffffull};
+  const uint64_t specials32[] = {0, 0x80000000, 0x7f800000, 0xff800000, 0x7fc00001, 0x7f800001,
+                                 1, 0x807fffff, 0x00800000, kOne32, 0xc0000000, 0x7f7fffff};
+  unsigned mismatches = 0;
+  for (unsigned round = 0; round < 4000; round++) {
+    const bool     f32    = round & 1;
+    const FpFormat fmt    = f32 ? FpFormat::F32 : FpFormat::F64;
+    const unsigned count  = unsigned(next() % (f32 ? 129 : 65));
+    const bool     sums   = (round >> 1) & 1;
+    const unsigned rm     = unsigned(next() % 5);
+    std::vector<uint64_t> elements(count);
+    std::vector<bool>     active(count);
+    for (unsigned i = 0; i < count; i++) {
+      active[i] = next() % 4 != 0;
+      if (sums) {
+        int64_t value = int64_t(next() % 2001) - 1000;
+        unsigned flags = 0;
+        elements[i] = fp_from_int(fmt, uint64_t(value), 64, true, RM_RNE, flags);
+      } else if (next() % 2) {
+        elements[i] = f32 ? specials32[next() % 12] : specials64[next() % 13];
+      } else {
+        elements[i] = next() & (f32 ? 0xffffffffull : ~0ull);
+      }
+    }
+    const uint64_t scalar = sums ? 0 : (f32 ? specials32[next() % 12] : specials64[next() % 13]);
+    for (FpReduceOp op : {FpReduceOp::Sum, FpReduceOp::Min, FpReduceOp::Max}) {
+      if ((op == FpReduceOp::Sum) != sums) continue;
+      unsigned tree_flags = 0;
+      unsigned line_flags = 0;
+      uint64_t tree = fp_reduce_tree(fmt, op, scalar, elements, active, rm, tree_flags);
+      uint64_t line = scalar;
+      bool     any  = false;
+      for (unsigned i = 0; i < count; i++) {
+        if (!active[i]) continue;
+        any = true;
+        if (op == FpReduceOp::Sum) line = fp_add(fmt, line, elements[i], rm, line_flags);
+        if (op == FpReduceOp::Min) line = fp_min(fmt, line, elements[i], line_flags);
+        if (op == FpReduceOp::Max) line = fp_max(fmt, line, elements[i], line_flags);
+      }
+      // An exact zero sum takes its sign from the rounding mode in any order
+      if (op == FpReduceOp::Sum && any && (line & ~(f32 ? 0x80000000ull : 0x8000000000000000ull)) == 0)
+        line = rm == RM_RDN ? (f32 ? 0x80000000ull : 0x8000000000000000ull) : 0;
+      if (tree != line || tree_flags != line_flags) mismatches++;
+    }
+  }
+  check_eq(mismatches, 0, "fold against element order where the order cannot matter");
+}
 }  // namespace
 
 int main() {
@@ -609,6 +847,7 @@ int main() {
   test_memory();
   test_fp();
   test_fp_more();
+  test_fp_reductions();
   std::printf("model self-test: %d checks, %d failed\n", g_checks, g_failures);
   return (g_failures || !g_checks) ? 1 : 0;
 }

@@ -93,8 +93,9 @@ def make_copy(copy):
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     shutil.copytree(os.path.join(TREE, "rtl"), os.path.join(copy, "rtl"), symlinks=True)
-    for name in ("dv", "sw", "Makefile"):
-        os.symlink(os.path.join(TREE, name), os.path.join(copy, name))
+    for name in sorted(os.listdir(TREE)):
+        if name not in ("rtl", "build", ".git"):
+            os.symlink(os.path.join(TREE, name), os.path.join(copy, name))
 
 
 def apply(copy, file_path, number, old, new):

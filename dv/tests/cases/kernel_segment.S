@@ -30,6 +30,23 @@ _start:
         la       a2, sums
         vse16.v  v12, (a2)
 
+// Every third pair with a strided segment load, written back in reverse
+// order with an indexed segment store, then read with an ordered one
+        la       a1, pairs
+        li       a3, 12
+        li       a0, 10
+        vsetvli  t1, a0, e16, m1, ta, ma
+        vlsseg2e16.v v16, (a1), a3
+        vid.v    v20
+        vrsub.vi v20, v20, 9
+        vsll.vi  v20, v20, 2
+        la       a2, reversed
+        vsuxseg2ei16.v v16, (a2), v20
+        vloxseg2ei16.v v22, (a2), v20
+        vadd.vv  v24, v22, v23
+        la       a2, reversed_sums
+        vse16.v  v24, (a2)
+
 // Signal completion to the host
         li       t0, 1
         la       t1, tohost
@@ -56,6 +73,11 @@ pairs:
         .endr
         .align   6
 sums:
+        .zero    64
+        .align   6
+reversed:
+        .zero    64
+reversed_sums:
         .zero    64
 
         .section .tohost, "aw", @progbits

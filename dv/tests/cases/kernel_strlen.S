@@ -10,6 +10,15 @@ _start:
         csrs     mstatus, t0
         csrwi    vcsr, 0
 
+// The page after the string is locked without permissions, so the scan
+// that reaches it trims vl instead of trapping
+        la       t0, text_end
+        srli     t0, t0, 2
+        ori      t0, t0, 0x1ff
+        csrw     pmpaddr0, t0
+        li       t0, 0x98
+        csrw     pmpcfg0, t0
+
 // Scan until the first zero byte
         la       a0, text
         mv       a3, a0
@@ -34,14 +43,19 @@ _start:
 
         .section .data
         .align   6
+length:
+        .dword   0
+
+// The string and its terminator end the image on a page boundary
+        .section .data.tail, "aw", @progbits
+        .balign  4096
+        .skip    4096 - 226
 text:
         .rept    5
         .ascii   "the quick brown fox jumps over the lazy dog, "
         .endr
         .byte    0
-        .align   6
-length:
-        .dword   0
+text_end:
 
         .section .tohost, "aw", @progbits
         .align   6
