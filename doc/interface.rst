@@ -247,9 +247,8 @@ The following instructions are decoded but their execution is not built in
 this release. They complete with cause 2 (illegal instruction) and have no
 other effect.
 
-* Reductions: the FP reductions (``vfredusum``, ``vfredosum``, ``vfredmin``,
-  ``vfredmax``, ``vfwredusum`` and ``vfwredosum``).
-* Memory: strided, indexed and segment forms and fault-only-first loads.
+* Memory: indexed forms and segment forms (including segment
+  fault-only-first loads).
 
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
 vector register and completes with vstart 0. Scalar results are still
@@ -257,6 +256,13 @@ returned: ``vmv.x.s`` and ``vfmv.f.s`` return element 0 of vs2 whatever vl is,
 ``vcpop.m`` returns 0 and ``vfirst.m`` returns all ones. Whole-register loads,
 stores and moves ignore vl. Agnostic tail and inactive elements are written
 with all ones. Mask destinations are always tail-agnostic.
+
+A fault-only-first load traps only on a fault at element 0. A page or access
+fault at a later element i raises no exception and trims vl to i, while a
+hardware error (cause 19) traps at any element. A load that traps at element
+i, or is trimmed to vl = i, writes the elements below i as the same load with
+vl = i would. Every element of the destination group from i on keeps its old
+value, whatever the tail and mask policies, in every field of a segment load.
 
 5 Commit, kill and resolve
 ==========================
@@ -374,7 +380,11 @@ instruction. A hardware error is reported when an instruction consumed a word
 whose SECDED check found a double-bit error. Its destination is committed
 poisoned. When the poisoned word supplied an address, index or mask bit of a
 memory access, the element is handled as a fault with cause 19: no AXI
-transaction is sent for it and vstart is its index.
+transaction is sent for it and vstart is its index. A store whose data word
+is poisoned completes with cause 19 at the lowest active element that has a
+byte in that word. Only the elements below it are written to memory, and an
+address fault at the same element is reported instead of the hardware
+error.
 
 7 Translation
 =============
@@ -448,7 +458,10 @@ Responses on different IDs may return in any order and interleave on R.
 
 Loads and stores are ordered as the RISC-V V extension requires for one hart.
 Elements of one instruction may be accessed in any order, except that ordered
-indexed stores reach memory in element order.
+indexed stores reach memory in element order. Active elements of a strided
+access share a beat only when their bytes do not overlap, so each is accessed
+once even at a zero stride, except that with rs2 = x0 the elements inside one
+32-byte block are accessed as one beat.
 
 .. list-table:: Requests on one address
    :header-rows: 1

@@ -18,58 +18,70 @@ The following table lists the failing tests and the reason for each.
    * - Test
      - Reason
    * - ``random_mem_s1``
-     - After a strided load completes with cause 2 (not built) and is
-       committed, the ROB assertion on status or write-back for an entry
-       outside the window fails two cycles later.
+     - Indexed and segment accesses complete with cause 2 (not built).
    * - ``random_mem_s2``
-     - As random_mem_s1, after a strided store completes with cause 2 and is
-       committed.
-   * - ``random_spec_s2``
-     - In the cycle after a kill-all with loads in flight, the memory assertion
-       a_lsu_stable fails (the address unit withdraws a transfer).
-   * - ``axi_errors``
-     - After an SLVERR beat the read-out assertion a_beats_once fails.
+     - As random_mem_s1.
+   * - ``random_mem_s3``
+     - As random_mem_s1.
+   * - ``fault_first``
+     - The segment forms (vlseg3e16ff.v, vlseg2e64ff.v) complete with cause 2
+       (not built).
+   * - ``policy_lmul8``
+     - Indexed loads and stores complete with cause 2 (not built).
+   * - ``scatter_repeat``
+     - Ordered indexed stores complete with cause 2 (not built).
    * - ``kill_gather``
      - Indexed loads complete with cause 2 (not built), so no gather is in
        flight at the kill.
+   * - ``mem_indexed_s1``
+     - Indexed loads and stores complete with cause 2 (not built).
+   * - ``mem_indexed_s2``
+     - As mem_indexed_s1.
+   * - ``mem_segment_s1``
+     - Segment loads and stores complete with cause 2 (not built).
+   * - ``mem_segment_s2``
+     - As mem_segment_s1.
+   * - ``mem_faults``
+     - Indexed and segment accesses complete with cause 2 (not built). The
+       strided cases trap at their element and restart.
+   * - ``poison_index``
+     - Indexed loads and stores complete with cause 2 (not built), so the
+       poisoned index word is never used as an address.
+   * - ``reads_outstanding``
+     - A stream of vle64.v at LMUL 2 keeps at most 15 reads outstanding (one
+       128-byte read per load, with the free physical registers limiting the
+       loads in flight), and vluxei64.v completes with cause 2 (not built).
    * - ``spike_gather_sum``
      - vluxei64.v completes with cause 2 (not built) where Spike executes it.
-   * - ``spike_transpose``
-     - Strided accesses complete with cause 2 (not built) where Spike executes
-       them.
    * - ``spike_segment``
-     - Segment loads complete with cause 2 (not built) where Spike executes
-       them.
-   
-   * - ``spike_strlen``
-     - vle8ff.v completes with cause 2 (not built) where Spike executes it.
-   * - ``bw_vle64``
-     - Measured 88.3 % of 32 B per cycle against the 90 % target (580 cycles
-       for 16 KiB up to the last VRF write).
-   * - ``kill_latency``
-     - With 19 page-crossing vle64.v loads in flight, the read-out assertion
-       a_hdr_room (load header pushed into a full table) fails before 48 reads
-       are outstanding, so the figure is not measured.
-   * - ``fma_chain``
-     - Measured 78.5 % of four FP64 FMAs per cycle against the 90 % target (815
-       cycles for 40 vfmacc.vv at LMUL 8 up to the last VRF write).
+     - Unit-stride, strided and indexed segment accesses complete with cause 2
+       (not built) where Spike executes them.
    * - ``gather``
-     - vluxei64.v completes with cause 2 (not built), then the read-out
-       assertion a_beats_once fails.
+     - vluxei64.v completes with cause 2 (not built), so the probe gather
+       fails and nothing is measured.
+   * - ``secded_fma``
+     - A vfmacc.vv that reads a poisoned word of vs2 completes with cause 19
+       and vstart set to an element of that word (13 with seed 1), where the
+       interface requires vstart 0 for a hardware error outside memory.
+       Integer consumers and the reductions report vstart 0.
 
 2 Features not yet verified
 ===========================
 
-The reference model does not execute the unordered FP sums (vfredusum and
-vfwredusum), because their addition order is not yet stated in the
-specification. They are not built either and are checked only for their
-cause 2 completion.
+Every memory test fails while a form it aims at completes with cause 2 as
+not built, so the tests of section 1 report the missing forms rather than
+pass on a trap. The reference model executes every form, and
+``model_vs_spike`` checks it against Spike on gather, strided, segment
+(unit-stride, strided and indexed) and fault-only-first kernels. The plusarg
+``+model_full`` runs a test against that full execution. The unit does not
+yet execute indexed or segment forms, so their address, ordering, coalescing
+and fault paths are checked in the address unit's own testbench and in the
+model only.
 
-The tests ``fault_first``, ``policy_lmul8`` and ``scatter_repeat`` pass, but
-the accesses they aim at (fault-only-first, indexed and ordered-scatter) are
-not built and complete with cause 2. Their cover points are therefore not
-yet reached. The kill-all path that withdraws a waiting dispatch was not hit
-in ``random_spec_s1``.
+The error collisions of the load and store buffers (two classes in one
+event, and counts above seven) are checked in the RAS and memory unit tests
+only. The harness has no bit-flip hook into those buffers, and a read
+time-out cannot be placed in the cycle of a late response from the top.
 
 The host model does not commit in the cycle of a resolve, because the
 interface does not yet order a resolve against a commit of the tag's opener
@@ -88,17 +100,18 @@ whose execution is missing completes with cause 2 (illegal instruction), as
 
    * - Feature
      - State
-   * - FP reductions
-     - ``vfredusum``, ``vfredosum``, ``vfredmin``, ``vfredmax``,
-       ``vfwredusum`` and ``vfwredosum`` need an FP adder in the permutation
-       unit and raise cause 2.
-   * - Memory forms
-     - Strided, indexed and segment accesses and fault-only-first loads raise
-       cause 2. Indexed and segment forms are not built, so the poisoned-index
-       case of R5 and the gather cover points have no test.
-   * - Poisoned store data
-     - A store whose data word is poisoned sends that beat with its strobes
-       cleared and logs RAS, but its completion does not report cause 19.
+   * - Indexed and segment accesses
+     - Indexed loads and stores (ordered and unordered) and segment accesses
+       of every kind, including segment fault-only-first loads, raise
+       cause 2. The address unit generates their requests, but the memory
+       unit has no return side for them yet (per-element row and offset,
+       shared pieces, field-wise write-back).
+   * - Full-design synthesis
+     - ``make synth`` of ``ncv_top`` was stopped by the operating system at
+       10.2 GB after 53 minutes, in the first optimization pass after
+       coarse synthesis, on a machine whose other jobs held the rest of its
+       24 GB. The units were synthesized one at a time instead
+       (``syn/README.rst`` section 6.1).
    * - Full-design layout
      - Only ``ncv_ras`` has been laid out (``make pnr UNIT=ncv_ras``). The
        units past 40,000 cells accept only the default configuration, so
@@ -121,8 +134,8 @@ measured figure and the make target that measured it.
      - Figure
      - State
    * - vle64 bandwidth
-     - 88.3 %
-     - Misses 90 % of 32 B per cycle (``make test``, ``bw_vle64``).
+     - 90.8 %
+     - Meets 90 % of 32 B per cycle (``make test``, ``bw_vle64``).
    * - vse64 bandwidth
      - 94.3 %
      - Meets 90 % (``make test``, ``bw_vse64``).
@@ -131,8 +144,13 @@ measured figure and the make target that measured it.
      - Misses 90 % of four FP64 FMAs per cycle (``make test``,
        ``fma_chain``).
    * - Kill to next issue
-     - not measured
-     - ``kill_latency`` fails before it reaches 48 reads outstanding.
+     - 3 cycles
+     - Meets 6 cycles with 48 reads outstanding from 24 vle64.v that each
+       cross a 128-byte boundary (``make test``, ``kill_latency``).
+   * - 48 reads outstanding
+     - 15
+     - Misses 48 for a stream of vle64.v at LMUL 2, and the one-gather figure
+       is not measured (``make test``, ``reads_outstanding``).
    * - Gather
      - not measured
      - Indexed loads are not built (``gather``).
@@ -205,6 +223,3 @@ of them fails a test today.
        17 (``ncv_perm``) runs into the wall-clock limit because ``perm_tb``
        keeps running after its first failed check. Row 25 is proved
        equivalent by eqy and waived. The target is therefore not yet in CI.
-   * - Store bandwidth test
-     - ``bw_vse64`` stores registers that still hold zeros from the clear
-       after reset, so its memory compare cannot catch misordered W beats.

@@ -188,8 +188,14 @@ and reads the bank.
 A write accepted by a bank in cycle t is written and broadcast in cycle
 t + 1. The scoreboard counts the broadcast in its own cycle, so a stream that
 waits for that beat requests it in cycle t + 1 and is served by the bypass.
-A waiting queue entry wakes and is selected in the broadcast cycle and reads
-its first beat one cycle later. The following table gives the resulting TL
+A stream compares its register with the broadcast of the one bank that holds
+its beat, rather than reading the decoded broadcast, so the write-back port
+reaches the read request through a 6-bit compare.
+A waiting streamed entry wakes and is selected in the broadcast cycle and
+reads its first beat one cycle later. A permutation or address-unit entry
+wakes on the stored scoreboard bits, one cycle after the broadcast of its
+last source beat, so that the write-back port does not reach the hand-off to
+those units. The following table gives the resulting TL
 for every producer and consumer. The same values hold at LMUL 1 and at
 LMUL 2 or more, because every pipe writes and reads one beat per cycle once
 it runs. The write bypass is the only forward. There is no pipe-to-pipe
@@ -216,9 +222,44 @@ forwarding network.
      - timing-critical (bypass), non-causal (stall)
    * - Any producer
      - PERM, address unit (whole sources)
-     - 1 or more after the last beat
-     - 1 or more
+     - 2 or more after the last beat
+     - 2 or more
      - normal
+
+4.4 Operand streams
+-------------------
+
+Each sequencer keeps one stream buffer per source (vs1, vs2, old destination
+and mask), which the instructions in its slots share in order. A stream
+requests its next beat when the beat is written and the buffer has room for
+it beside every read still in flight. All sources of one element group lie in
+the same bank, so the streams of a three-source instruction meet in the bank
+arbiter, and the stream that wins runs ahead. Each stream reads one beat per
+cycle only once the streams sit on different banks, which needs a lead of two
+beats between the first and the last stream on top of the two reads in
+flight. The following table gives the buffer depths.
+
+.. list-table:: Stream buffer depths
+   :header-rows: 1
+
+   * - Sequencer
+     - vs1, vs2 and old destination
+     - Mask
+   * - ALU, MUL
+     - 4 beats
+     - 2 beats
+   * - FPU
+     - 6 beats
+     - 2 beats
+   * - Store data
+     - 4 beats
+     - none
+
+With four beats the lead does not fit, so the streams fall back into step
+after every conflict and a three-source instruction gets four beats in five
+cycles. The ALU and MUL sequencers keep four beats, so their forms with three
+vector sources (multiply-add, and forms that merge into the old destination)
+are limited in the same way.
 
 5 Register file
 ===============
@@ -264,11 +305,11 @@ The other figures are the planning estimates.
    * - ALU
      - integer
      - 1.08 (measured)
-     - 1
+     - 1, plus an operand register
    * - ALU fixed point
      - integer
      - 2.19 (measured, two halves of 1.04 and 1.15)
-     - 2
+     - 2, plus an operand register
    * - MUL
      - multiply/FP
      - 3.4 (measured)
@@ -310,6 +351,14 @@ because a two-stage split would cut the partial-product tree in the middle
 of a carry-save level. The divider retires one element per lane every
 SEW / 2 + 2 cycles, with all four lanes in parallel.
 
+The ALU pipe registers each operand beat before its lanes. The sequencer
+builds the beat from its stream buffers in the same cycle, and the unit
+budget of an input port (1700 ps) cannot also hold the operand select, the
+1.08 ns lane and the old-destination merge. The register adds one cycle from
+the operand read to the write but changes neither the throughput nor any
+tolerable latency of section 4.3, because a consumer waits for the written
+beat.
+
 Each pipe accepts one beat per cycle except the iterative ones, and stalls
 only when its result queue toward the register file is full.
 
@@ -319,6 +368,122 @@ crossbar, which selects any byte of two consecutive source beats. Integer
 reductions accumulate one source beat per cycle element-wise in a carry-split
 adder, then fold the accumulator in halves down to one element and combine it
 with element 0 of vs1.
+
+6.1 FP reductions
+-----------------
+
+The permutation unit has its own FP adder. Each lane holds one FP64 and two
+FP32 adders, and only the adders of the element format take operands. The
+adder has three pipeline stages (align, add, normalize and round). It rounds
+and handles special values as the FMA does: a NaN result is the canonical NaN, subnormal inputs and
+results are handled in full, and every rounding mode and flag is supported.
+The same datapath computes the minimum and maximum. FP reductions read vs1
+once and vs2 one beat per cycle, and write vd as the integer reductions do.
+Element 0 of vd receives the result, and the other elements of the one
+destination register follow the tail policy.
+
+Every add is an addition in the element format (FP32 or FP64, FP64 for the
+widening forms) rounded with ``frm``. An inactive element, and an element at
+or past vl, is skipped. It never enters an add and never raises a flag. The
+widening forms convert each active FP32 element exactly to FP64 before it is
+added. The conversion raises no flag and keeps the quiet bit of a NaN, so a
+signalling NaN stays signalling after it and raises NV at the first add it
+meets. Every active element meets at least one add, the last one being the add
+of vs1[0], so the result and the flags equal those of ``vfwcvt.f.f.v``
+followed by the adds. Scalar vs1[0] is bits [SEW-1:0] of vs1, or bits [63:0]
+for the widening forms.
+
+The ordered sums (``vfredosum``, ``vfwredosum``) keep one accumulator that
+starts as vs1[0]. The active elements are added to it one at a time in
+increasing element index, and each add waits for the previous result.
+
+The unordered sums (``vfredusum``, ``vfwredusum``) keep partial sums P[s][w]
+in four slots s of one beat each. A slot is split into words w of the
+accumulator width, word w occupying bits [W x w + W - 1 : W x w] of the beat.
+Element i goes to the slot and word given in the following table.
+
+.. list-table:: Partial sum of element i
+   :header-rows: 1
+
+   * - Form
+     - Word width W
+     - Group g
+     - Word w
+     - Slot s
+   * - ``vfredusum``, SEW 64
+     - 64
+     - i div 4
+     - i mod 4
+     - g mod 4
+   * - ``vfredusum``, SEW 32
+     - 32
+     - i div 8
+     - i mod 8
+     - g mod 4
+   * - ``vfwredusum``
+     - 64
+     - i div 4
+     - i mod 4
+     - g mod 4
+
+Group g is source beat g for the single-width forms. For ``vfwredusum`` it
+is half g mod 2 of source beat g div 2, the half that the sequencer presents
+to the lanes after conversion (section 4.2). Every partial sum starts empty.
+Active elements are taken in increasing index. The first one that reaches an
+empty partial sum is stored unchanged (after conversion in ``vfwredusum``),
+and each later one is added to it, so
+P[s][w] = ((x0 + x1) + x2) + x3 for the active elements x0 to x3 of that slot
+and word in increasing index.
+
+After the last source beat the partial sums are combined in the order of the
+following table. The operation a (+) b is a rounded add when both operands
+hold a value. When only one does, the result is that operand unchanged, with
+no rounding, no canonicalization and no flag, and when neither does, the
+result is empty. An IEEE addition is commutative, canonical NaN included, so
+the order of the two operands within a node does not matter.
+
+.. list-table:: Fold of the unordered sums
+   :header-rows: 1
+
+   * - Step
+     - Operation, for every word w
+   * - 1
+     - Q0[w] = P[0][w] (+) P[1][w], then Q1[w] = P[2][w] (+) P[3][w]
+   * - 2
+     - R[w] = Q0[w] (+) Q1[w]
+   * - 3
+     - R[w] = R[w] (+) R[w + 4] for w < 4 (SEW 32 only)
+   * - 4
+     - R[w] = R[w] (+) R[w + 2] for w < 2
+   * - 5
+     - R[0] = R[0] (+) R[1]
+   * - 6
+     - Result = vs1[0] (+) R[0]
+
+For FP64 step 3 is skipped, so lanes 0 and 2 and lanes 1 and 3 are added in
+step 4 and the two sums in step 5. For FP32 step 3 adds the words of lane l
+to those of lane l + 2 half by half, step 4 adds lane 1 to lane 0 half by
+half, and step 5 adds the upper half of lane 0 to the lower. When no element
+is active, R[0] is empty and the result is vs1[0] unchanged without any flag,
+as for the ordered sums.
+
+``vfredmin`` and ``vfredmax`` use the slots and the fold of the unordered
+sums with the add replaced by the minimum or maximum of ``vfmin.vv`` and
+``vfmax.vv``. A NaN, quiet or signalling, loses against a number, two NaNs
+give the canonical NaN, -0.0 is below +0.0 and a signalling NaN raises NV. The value and the
+flags do not depend on the order. When no element is active, the result is
+vs1[0] unchanged without any flag.
+
+The flags of an instruction are the OR of the flags raised by every add,
+minimum and maximum it performs. They are reported once, in the
+``fflags`` field of its completion. DZ is never raised.
+
+An instruction with vl = 0 completes at allocation, as in section 2, and
+writes nothing and raises no flag. A nonzero vstart is illegal (cause 2). The
+result is poisoned, and the instruction completes with a hardware error, when
+any of the following lane words is poisoned: the lane word holding vs1[0], a
+lane word of vs2 holding an active element, or, in a masked form, the lane
+word of v0 holding the mask bit of any element below vl.
 
 7 vl, vstart and policies
 =========================
@@ -345,3 +510,313 @@ kill-all, so that a commit of the kill cycle reaches the retirement map
 first) and renames nothing in the kill cycle and the cycle after it.
 Dispatch handles a kill or resolve of a tag held only by an instruction it
 has not yet renamed itself, in the kill cycle.
+
+9 Memory system
+===============
+
+The memory system has two units. The address unit (``ncv_agu``) turns each
+memory instruction into element requests, translates them and allocates load
+buffer rows. The memory engines (``ncv_mem``) own the AXI4 port, the load and
+store buffers, the read and write ID pools and the watchdog. The two units
+talk over one valid-ready channel that carries an instruction header and then
+its requests in element order. A transfer stays valid and unchanged until it
+is taken, and the memory engines take and drop a transfer whose instruction is
+flushed in that cycle.
+
+9.1 Address unit
+----------------
+
+The load-store queue issues in program order, and the address unit handles
+one instruction's elements at a time. It sends the header straight from the
+current instruction, so the first request is generated in the cycle the
+header goes out and reaches the channel register one cycle later. Unit-stride,
+whole-register and mask accesses are byte runs cut into INCR bursts of at most
+four beats that never cross a 128-byte boundary. Strided requests are one beat
+each and merge the pieces of consecutive elements that fall in one 32-byte
+block. An element that crosses a block is sent as two pieces. Indexed requests
+name one element piece, and a gather piece whose block is already being read
+by a lower piece of the same access is marked shared and sends no read. The
+memory engines return gather data as described in section 9.2. They do not
+yet write scatter or segment data, and dispatch still completes every
+indexed and segment form with cause 2 as listed in section 4 of the
+interface specification.
+
+The micro-TLB is fully associative with 16 entries for 4 KiB, 2 MiB and 1 GiB
+pages. A miss parks its element in one of two miss slots and later elements
+that hit proceed. The last request of an instruction waits until no miss of
+it is outstanding, so a younger instruction never starts while an older one
+has an untranslated element. A fault is kept as the lowest faulting element.
+Past a load fault the remaining bursts still take their rows, and only the
+final one is sent, as a skip carrying the last flag.
+
+Load rows are taken from the ring tail when a burst is generated, before
+translation, so a parked element keeps its place in element order.
+
+9.2 Load path
+-------------
+
+A load request takes a read ID from the pool of 48 in the cycle it is
+accepted and drives AR in that cycle. Only a request that the bus does not
+take at once waits in the AR register, so AR is combinational from the
+channel register, the load hold and the ID pool. This is a timing exception at
+the AXI port, taken because the load loop of section 9.7 has no cycle for a
+register there. R beats are written with check bits into the load buffer row
+named by their ID. The read-out drains the oldest load's destination beats in
+order and writes the VRF one beat per cycle.
+
+The following table gives the load stages, counted from the last R beat of a
+destination beat at cycle n when the read-out is waiting for it.
+
+.. list-table:: Load stages
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Stage
+     - Cycle
+     - Work
+   * - Request
+     - 0
+     - Channel transfer taken, load hold checked, read ID allocated, AR
+       driven (held in the AR register while ARREADY is low)
+   * - Buffer write and select
+     - n
+     - SECDED encode and row write. The row counts as filled (or in error on
+       SLVERR or DECERR) in this cycle, so the read-out selects the
+       destination beat, reads both buffer banks and finds its bytes and
+       faults.
+   * - Align
+     - n + 1
+     - SECDED decode, funnel shift by the base offset, merge with the old
+       destination or ones
+   * - Write
+     - n + 2
+     - Two-entry write queue offers the beat to the VRF write port
+   * - Status
+     - n + 3
+     - After the last beat is handed to the VRF, the status goes to the ROB
+
+The load buffer holds 64 rows of 288 bits in two banks of 32 rows, even rows
+in one bank and odd rows in the other. Each bank is seven fakeregfile_32x46
+columns. A macro read of a row written on the same edge returns the old
+contents, so a register holds the beat written in the cycle and replaces the
+read data of that row. The R channel ID lookup therefore sits in front of the
+read-out select, which is a timing path to check in synthesis. A destination beat
+whose data starts at a nonzero base offset spans two rows, which the read-out
+reads in one cycle. Rows form a ring. The address unit allocates from the
+tail, and the read-out frees every row it has passed. A flush returns the tail
+to the end of the rows of the surviving loads.
+
+The load table holds one entry per load from its header to its last
+destination beat. It has 32 entries, one per ROB entry, so a header never
+finds it full. Masks (512 bits each) sit in a side table of 8 entries that
+only masked loads use, so a ninth masked load in the table waits at its
+header. Strided loads and gathers are assembled one element per cycle from
+their single-beat rows by a gather stage in front of the merge.
+
+A gather records each piece it receives on the channel in an element table
+(``ncv_mem_ldindex``). The table has one entry per element (512), holding the
+row and block offset of the element's first piece and the row of its second
+piece, in two tables of four fakeregfile_128x64 macros each, with a flag per
+piece in flip-flops.
+Pieces of an unordered gather can arrive out of element order, and a shared
+piece names the row of the piece whose read it shares. The gather stage looks
+up the next element one cycle ahead and takes it once its pieces are
+recorded and their rows are filled. An element that crosses into a second
+block whose row is not the next row of the ring takes a second cycle,
+because both rows may sit in one buffer bank. The stage frees the rows below
+the last row it has read, since a later element can only share that row.
+There is one element table, so the pieces of a gather wait on the channel
+while an older gather is still in the load table. Elements at or past the
+lowest fault keep the old destination as for the other forms. Because an
+active element waits for its own piece or its fault, every fault below an
+element is known by the time the element is taken.
+
+The following table lists the element table.
+
+.. list-table:: Gather element table
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Field
+     - Bits
+     - Content
+   * - First piece
+     - 6 + 5
+     - Load row and byte offset in the block
+   * - Second piece
+     - 6
+     - Load row of the next block
+   * - Recorded flags
+     - 2 per element
+     - Set as each piece is taken, cleared when the gather leaves the load
+       table or is flushed
+
+Reads outstanding are limited by the 48 read IDs and by the 64 rows, one per
+beat in flight. A stream of four-beat bursts therefore keeps at most 16 reads
+outstanding, and 48 reads need bursts of about one beat, as page-crossing
+loads, strided loads with a block per element and gathers have.
+
+The old destination is read through the unit's own VRF read port into a
+four-entry queue that runs ahead of the read-out. Bytes below vstart and at or
+past the lowest fault keep the old value. Tail and inactive bytes take ones or
+the old value by policy. An R error faults the lowest active element with a
+byte in that row as a load access fault. A fault-only-first load with a fault
+past element 0 reports a trimmed vl instead. A poisoned word in a loaded
+element completes the load with cause 19 at that element.
+
+9.3 Store path
+--------------
+
+A store takes a slot in the store table at its header and keeps it until its
+last B response. The table has 32 slots and an 8-entry mask side table used
+only by masked stores. A full table holds the next store header back. The
+store-data sequencer delivers register beats in program order, and the first
+beat of a store waits until its header is in the table.
+
+The following table lists the store buffers.
+
+.. list-table:: Store buffers
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Buffer
+     - Size
+     - Content
+   * - Store data buffer
+     - 64 beats of 288 bits
+     - Register beats with check bits, at most 16 per store, in two banks of
+       seven fakeregfile_32x46 columns so that a W beat reads its two source
+       beats in one cycle
+   * - Address queue
+     - 512 entries of 64 bits
+     - One translated entry per burst or strided block, in four
+       fakeregfile_128x64 macros. One entry stays spare.
+   * - Drain job queue
+     - 2 entries
+     - Address queue entries of committed stores on their way to the write
+       engine
+   * - W job queue
+     - 4 entries
+     - Bursts whose AW has been issued
+   * - W queue
+     - 2 beats
+     - Formed W beats
+
+A store reports its status once its last request and its last data beat are
+in. A poisoned data word is found as the beat arrives. The lowest active
+element with a byte in a poisoned word completes the store with cause 19 at
+that element. Only the elements below it reach memory, as for an address
+fault, and an address fault at the same element is reported in its place.
+
+After the host commits the store, the drain reads its address queue entries
+one per cycle. The write engine sends an AW once the write ID pool grants an
+ID, then forms each W beat from the data buffer, shifting by the base offset
+and setting strobes for active elements below the fault. A double-bit error
+found in the data buffer sends that W beat with all strobes cleared and is
+logged in RAS. Poison is not counted again there, because the VRF read that
+produced it was counted.
+
+9.4 Write IDs and ordering
+--------------------------
+
+The write ID pool holds 16 IDs and up to 16 writes on the bus. Overlap is
+tested on byte strobes within the 128-byte region of a burst. A write that
+overlaps writes on exactly one ID is sent on that ID, so AXI same-ID ordering
+keeps overlapping writes in program and element order, which covers repeated
+addresses in ordered scatters. A write that overlaps writes on two IDs waits
+until one of them remains. A write that overlaps nothing takes a free ID.
+
+9.5 Load hold
+-------------
+
+A load request is held while any store in the store table has a written range
+that meets the burst. The range of a store is the bounding block range of its
+translated bursts. It is kept from the first request until the last B
+response, or until the write times out, which releases the hold. Because the
+address unit starts an instruction only after the last request of the one
+before, an older store has all its requests in the table when a younger load
+request arrives.
+
+9.6 Watchdog and quarantine
+---------------------------
+
+A shared prescaler ticks every 16 cycles, and an epoch ends every
+``WDOG_LIMIT`` ticks. Each busy ID has a two-bit age that advances at each
+epoch, and the ID expires at its second epoch boundary, between one and two
+limits after it became busy. An expired read marks its remaining rows filled
+in error, so the read-out faults its lowest active element. An expired write
+is logged with its address, and its holds on younger loads are released.
+Either way the ID is quarantined until a late response frees it. A response
+for a free ID is dropped and counted as unexpected. A kill sets the busy read
+IDs of killed loads draining, and they return to the pool when their last
+beat arrives.
+
+9.7 Load-path loop budget
+-------------------------
+
+A stream of LMUL 8 loads renames load k + 4 only after load k commits. The
+loop from load k's last R beat back to the first AR of load k + 4 must fit in
+64 cycles, which the architecture states as 15 + d + a + 40 <= 64 with
+d = 5 and a = 3. The following table places each cycle of the loop.
+
+.. list-table:: Load loop
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Part
+     - Cycle
+     - Work
+   * - d
+     - 1
+     - Last R beat written to the load buffer, read-out select and buffer
+       read
+   * - d
+     - 2
+     - Decode, align and merge
+   * - d
+     - 3
+     - Write queue offers the beat, VRF write arbitration and encode
+   * - d
+     - 4
+     - VRF macro write, load status
+   * - d
+     - 5
+     - Completion and commit, rename of load k + 4
+   * - a
+     - 1
+     - Issue select
+   * - a
+     - 2
+     - Address unit, TLB compare and burst generation
+   * - a
+     - 3
+     - Channel register, load hold, read ID and AR
+
+The memory engines own cycles 1 to 3 of d, the load status of cycle 4 and the
+AR of a. A buffer read after the row is marked filled, or an AR register
+behind the channel register, would each add a cycle to the loop, which is why
+neither is there. No stage may be added on this path.
+
+The following table gives the measured stream figures.
+
+.. list-table:: Load stream figures
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Case
+     - Figure
+     - Make target
+   * - vle64 at LMUL 8, 512 beats, 40-cycle memory, memory engines alone
+     - 557 cycles
+     - ``make unit-mem``
+   * - vlse64 at LMUL 8, 1024 elements at a 64-byte stride, memory engines
+       alone
+     - 1596 cycles
+     - ``make unit-mem``
+   * - vle64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last VRF
+       write
+     - 564 cycles, 90.8 % of 32 B per cycle
+     - ``make test`` (``bw_vle64``)
+   * - vse64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last W beat
+     - 543 cycles, 94.3 % of 32 B per cycle
+     - ``make test`` (``bw_vse64``)
