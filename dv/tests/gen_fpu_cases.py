@@ -520,7 +520,8 @@ def unit_records(insn, rng, vd_preg):
         records.append(f"write {vd_preg[g // 2]} {g % 2} {dest_beats[g]:064x} {write_poison[g]:x} "
                        f"{int(g == groups - 1)}")
     if first_poison is not None:
-        records.append(f"status 1 {CAUSE_HW_ERROR} {first_poison} {flags:02x}")
+        # A hardware error outside memory reports element 0
+        records.append(f"status 1 {CAUSE_HW_ERROR} 0 {flags:02x}")
     else:
         records.append(f"status 0 0 0 {flags:02x}")
     return records

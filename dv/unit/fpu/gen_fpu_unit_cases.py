@@ -336,7 +336,8 @@ def records(insn, rng, vd_preg):
                          f"{int(d == dest_beats - 1)}")
 
     if first_poison is not None:
-        lines.append(f"status 1 {CAUSE_HW_ERROR} {first_poison} {flags:02x}")
+        # A hardware error outside memory reports element 0
+        lines.append(f"status 1 {CAUSE_HW_ERROR} 0 {flags:02x}")
     else:
         lines.append(f"status 0 0 0 {flags:02x}")
     return lines
