@@ -74,29 +74,27 @@ module ncv_agu
   // Instruction intake
   // ==========================================================================
 
-  logic                   cur_valid_q;
-  uop_t                   uop;
-  logic                   accept;
-  logic                   is_store_in;
-  logic      [ ByteW-1:0] start_byte;
-  logic      [ ByteW-1:0] end_byte;
-  logic      [ ByteW-1:0] first_pos;
-  logic      [ ByteW-1:0] end_pos;
-  logic      [ ByteW-6:0] first_beat_in;
-  logic      [ ByteW-6:0] end_beat_in;
-  logic                   strided_in;
-  logic                   indexed_in;
-  logic                   unit_in;
-  logic                   segment_in;
-  logic      [       3:0] fields_in;
-  seg_size_t              size_in;
-  logic                   empty_in;
-  logic      [   ByteW:0] start_low;
-  logic      [VaddrW-1:0] start_vaddr;
-  logic                   stride_small_in;
-  logic                   share_in;
-  logic      [  Vlen-1:0] window_in;
-  lsu_insn_t              hdr_in;
+  logic                  cur_valid_q;
+  uop_t                  uop;
+  logic                  accept;
+  logic                  is_store_in;
+  logic      [ByteW-1:0] start_byte;
+  logic      [ByteW-1:0] end_byte;
+  logic      [ByteW-1:0] first_pos;
+  logic      [ByteW-1:0] end_pos;
+  logic      [ByteW-6:0] first_beat_in;
+  logic      [ByteW-6:0] end_beat_in;
+  logic                  strided_in;
+  logic                  indexed_in;
+  logic                  unit_in;
+  logic                  segment_in;
+  logic      [      3:0] fields_in;
+  seg_size_t             size_in;
+  logic                  empty_in;
+  logic                  stride_small_in;
+  logic                  share_in;
+  logic      [ Vlen-1:0] window_in;
+  lsu_insn_t             hdr_in;
 
   assign uop         = uop_i.uop;
   assign uop_ready_o = !cur_valid_q;
@@ -118,15 +116,6 @@ module ncv_agu
     indexed_in    = (uop.mem.mop inside {MopIdxUnord, MopIdxOrd});
     empty_in      = (end_pos <= first_pos);
     unit_in       = (uop.mem.mop == MopUnit);
-  end
-
-  // The upper address bits are incremented beside the window product and
-  // picked by the carry, because a full add behind the product misses the
-  // clock from the micro-op input
-  always_comb begin
-    start_low   = (ByteW + 1)'(uop.scalar[ByteW-1:0]) + (ByteW + 1)'(start_byte);
-    start_vaddr = {uop.scalar[VaddrW-1:ByteW], start_low[ByteW-1:0]};
-    if (start_low[ByteW]) start_vaddr[VaddrW-1:ByteW] = uop.scalar[VaddrW-1:ByteW] + 1'b1;
   end
 
   // Strided elements share a request only when their bytes cannot overlap,
@@ -205,6 +194,7 @@ module ncv_agu
   logic                   hdr_sent_q;
   logic                   gen_done_q;
   logic                   fault_q;
+  logic                   resume_q;
 
   logic                   flush_cur;
   logic                   last_load;
@@ -223,12 +213,15 @@ module ncv_agu
       hdr_sent_q  <= 1'b0;
       gen_done_q  <= 1'b0;
       fault_q     <= 1'b0;
+      resume_q    <= 1'b0;
     end else if (accept) begin
       cur_valid_q <= !flush_hits(flush_i, uop_i.rob_id);
       hdr_sent_q  <= 1'b0;
       gen_done_q  <= 1'b0;
       fault_q     <= 1'b0;
+      resume_q    <= (uop.vstart != '0);
     end else begin
+      resume_q <= 1'b0;
       if (last_load || flush_cur) cur_valid_q <= 1'b0;
       if (hdr_fire) hdr_sent_q <= 1'b1;
       if (gen_fire && final_burst) gen_done_q <= 1'b1;
@@ -247,9 +240,13 @@ module ncv_agu
       ordered_q <= indexed_in && (uop.mem.mop == MopIdxOrd);
       element_q <= strided_in || indexed_in;
       v0_preg_q <= uop_i.v0_preg;
-      vaddr_q   <= start_vaddr & ~VaddrW'(BeatBytes - 1);
+      vaddr_q   <= {uop.scalar[VaddrW-1:5], 5'd0};
       vbeat_q   <= VbeatW'(first_beat_in);
       left_q    <= hdr_in.row_count;
+    end else if (resume_q) begin
+      // A resumed access adds its first beat in the cycle after intake, which
+      // keeps the vstart product off the path from the micro-op input
+      vaddr_q <= vaddr_q + VaddrW'({vbeat_q, 5'd0});
     end else if (gen_fire) begin
       // Every burst but the last ends on a 128-byte boundary
       vaddr_q <= {vaddr_q[VaddrW-1:7] + 1'b1, 7'd0};
@@ -399,16 +396,14 @@ module ncv_agu
   assign reg_offset = element_q ? '0 : RegOffsetW'({vbeat_q, 5'd0}) - RegOffsetW'(hdr_q.base_offset);
   assign gen_vaddr = element_q ? walk_vaddr : vaddr_q;
 
-  // Segment range of a burst, one cycle ahead
+  // Segment range, one cycle ahead
   //
-  // The reciprocal products for a burst are taken in the cycle before it is
-  // generated, because a product in the generation cycle ahead of the
-  // thermometers and the 512-bit reduction misses the clock. A burst spans
-  // segments seg_first_q up to seg_after_q. The first burst starts from
-  // segment 0, which is exact because every segment below vstart is
-  // inactive. Its upper end is taken in the cycle after intake, which the
-  // mask read of a masked access covers, and an unmasked access does not
-  // use it.
+  // The reciprocal products of a burst are taken in the cycle before it is
+  // generated, because ahead of the thermometers and the 512-bit reduction
+  // they miss the clock. The first burst starts from segment 0, which is
+  // exact because no segment below vstart is active. Its upper end is taken
+  // once the start address is final, and only a masked access uses it, whose
+  // mask read takes longer.
   assign next_vbeat = vbeat_q + VbeatW'(burst_beats);
   assign next_beats = (left_q - 7'(burst_beats) < 7'(BurstBeats)) ? 3'(left_q - 7'(burst_beats))
                                                                   : 3'(BurstBeats);
@@ -423,7 +418,7 @@ module ncv_agu
       range_valid_q <= 1'b0;
     end else if (accept) begin
       range_valid_q <= 1'b0;
-    end else if (cur_valid_q && !gen_fire) begin
+    end else if (cur_valid_q && !resume_q && !gen_fire) begin
       range_valid_q <= 1'b1;
     end
   end
@@ -647,7 +642,7 @@ module ncv_agu
 
   // A strided request is generated once the walk has closed it
   assign gen_try = cur_valid_q && !gen_done_q && mask_ready && hdr_ok && !flush_cur
-                   && (!element_q || single_q || walk_valid)
+                   && !resume_q && (!element_q || single_q || walk_valid)
                    && (!segment_q || !hdr_q.masked || range_valid_q);
 
   // The first burst and every burst behind a full output register follow

@@ -47,7 +47,6 @@ module ncv_agu_stride
   // that runs into later 32-byte blocks is visited once per block.
   logic                   running_q;
   logic                   resume_q;
-  xlen_t                  skipped_q;
   vl_t                    elem_q;
   logic      [VaddrW-1:0] addr_q;
   logic      [       1:0] piece_q;
@@ -100,20 +99,20 @@ module ncv_agu_stride
   end
 
   // A resumed access starts at base + stride * vstart, which keeps it from
-  // walking the skipped elements. The 9 by 64 bit product is registered in
-  // the start cycle and added in the next, which the walk waits for.
+  // walking the skipped elements. The 9 by 64 bit product is taken from the
+  // registered operands in the cycle after start, which the walk waits for,
+  // because behind the micro-op input it misses the clock.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      elem_q    <= vl_t'(vstart_i);
-      addr_q    <= base_i;
-      skipped_q <= stride_i * xlen_t'(vstart_i);
-      piece_q   <= '0;
-      stride_q  <= stride_i;
-      vl_q      <= vl_i;
-      size_q    <= size_i;
-      share_q   <= share_i;
+      elem_q   <= vl_t'(vstart_i);
+      addr_q   <= base_i;
+      piece_q  <= '0;
+      stride_q <= stride_i;
+      vl_q     <= vl_i;
+      size_q   <= size_i;
+      share_q  <= share_i;
     end else if (resume_q) begin
-      addr_q <= addr_q + skipped_q;
+      addr_q <= addr_q + stride_q * xlen_t'(elem_q);
     end else if (advance) begin
       if (split) begin
         piece_q <= piece_q + 2'd1;
