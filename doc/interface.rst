@@ -247,8 +247,8 @@ The following instructions are decoded but their execution is not built in
 this release. They complete with cause 2 (illegal instruction) and have no
 other effect.
 
-* Memory: indexed forms and segment forms (including segment
-  fault-only-first loads).
+* Memory: indexed stores, ordered and unordered, and every segment form
+  (including indexed segment loads and segment fault-only-first loads).
 
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
 vector register and completes with vstart 0. Scalar results are still

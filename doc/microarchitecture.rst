@@ -537,9 +537,9 @@ block. An element that crosses a block is sent as two pieces. Indexed requests
 name one element piece, and a gather piece whose block is already being read
 by a lower piece of the same access is marked shared and sends no read. The
 memory engines return gather data as described in section 9.2. They do not
-yet write scatter or segment data, and dispatch still completes every
-indexed and segment form with cause 2 as listed in section 4 of the
-interface specification.
+yet write scatter or segment data, so dispatch completes indexed stores and
+every segment form with cause 2 as listed in section 4 of the interface
+specification.
 
 The micro-TLB is fully associative with 16 entries for 4 KiB, 2 MiB and 1 GiB
 pages. A miss parks its element in one of two miss slots and later elements

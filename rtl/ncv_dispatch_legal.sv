@@ -280,7 +280,9 @@ module ncv_dispatch_legal
       FuLoad, FuStore: begin
         built = ((info_i.mem.mop == MopUnit)
                  && ((info_i.mem.kind == UnitWhole) || (info_i.mem.nf == '0)))
-                || ((info_i.mem.mop == MopStrided) && (info_i.mem.nf == '0));
+                || ((info_i.mem.mop == MopStrided) && (info_i.mem.nf == '0))
+                || ((info_i.fu == FuLoad) && (info_i.mem.mop inside {MopIdxUnord, MopIdxOrd})
+                    && (info_i.mem.nf == '0));
       end
       default: built = 1'b1;
     endcase

@@ -23,6 +23,7 @@ enum class UnbuiltMatch {
   Prefix,   // decoded name starts with text
   Strided,  // strided load or store
   Indexed,  // indexed load or store, ordered or not
+  IndexedStore,
   Segment,  // nf above 1, whole-register forms excepted
   FaultOnlyFirst,
 };
@@ -34,7 +35,7 @@ struct UnbuiltRow {
 
 constexpr UnbuiltRow kUnbuilt[] = {
     // Memory
-    {UnbuiltMatch::Indexed, ""},
+    {UnbuiltMatch::IndexedStore, ""},
     {UnbuiltMatch::Segment, ""},
 };
 
@@ -45,6 +46,7 @@ inline bool unbuilt_row_matches(const UnbuiltRow &row, const Decoded &d) {
     case UnbuiltMatch::Prefix: return d.name.compare(0, std::strlen(row.text), row.text) == 0;
     case UnbuiltMatch::Strided: return memory && d.mop == 2;
     case UnbuiltMatch::Indexed: return memory && d.indexed;
+    case UnbuiltMatch::IndexedStore: return d.kind == Kind::Store && d.indexed;
     case UnbuiltMatch::Segment: return memory && !d.whole && d.nf > 1;
     case UnbuiltMatch::FaultOnlyFirst: return memory && d.ff;
   }

@@ -314,7 +314,7 @@ void test_unbuilt() {
       {opv(0x08, FVF, 3, 2, 1), 32, false, "vfsgnj.vf"},
       {opv(0x18, FVV, 4, 2, 1), 64, false, "vmfeq.vv"},
       {load(64, 8, 10, STRIDED, 11), 64, false, "vlse64.v"},
-      {load(64, 8, 10, INDEX_UNORD, 2), 64, true, "vluxei64.v"},
+      {load(64, 8, 10, INDEX_UNORD, 2), 64, false, "vluxei64.v"},
       {store(32, 8, 10, INDEX_ORD, 2), 32, true, "vsoxei32.v"},
       {load(32, 8, 10, UNIT, 0, true, 2), 32, true, "vlseg2e32.v"},
       {load_ff(64, 8, 10), 64, false, "vle64ff.v"},
