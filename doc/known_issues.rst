@@ -18,23 +18,23 @@ The following table lists the failing tests and the reason for each.
    * - Test
      - Reason
    * - ``random_mem_s1``
-     - Indexed and segment accesses complete with cause 2 (not built).
+     - Indexed stores and segment accesses complete with cause 2 (not
+       built). Every other form executes and matches the model.
    * - ``random_mem_s2``
      - As random_mem_s1.
    * - ``random_mem_s3``
      - As random_mem_s1.
    * - ``fault_first``
      - The segment forms (vlseg3e16ff.v, vlseg2e64ff.v) complete with cause 2
-       (not built).
+       (not built). Every vle64ff.v and vle32ff.v trim and trap passes.
    * - ``policy_lmul8``
-     - Indexed loads and stores complete with cause 2 (not built).
+     - Indexed stores complete with cause 2 (not built). The indexed loads
+       execute and match the model.
    * - ``scatter_repeat``
      - Ordered indexed stores complete with cause 2 (not built).
-   * - ``kill_gather``
-     - Indexed loads complete with cause 2 (not built), so no gather is in
-       flight at the kill.
    * - ``mem_indexed_s1``
-     - Indexed loads and stores complete with cause 2 (not built).
+     - Indexed stores complete with cause 2 (not built). The ordered and
+       unordered indexed loads execute and match the model.
    * - ``mem_indexed_s2``
      - As mem_indexed_s1.
    * - ``mem_segment_s1``
@@ -42,28 +42,22 @@ The following table lists the failing tests and the reason for each.
    * - ``mem_segment_s2``
      - As mem_segment_s1.
    * - ``mem_faults``
-     - Indexed and segment accesses complete with cause 2 (not built). The
-       strided cases trap at their element and restart.
+     - Scatter and segment accesses complete with cause 2 (not built). The
+       gather and strided cases trap at their element and restart.
    * - ``poison_index``
-     - Indexed loads and stores complete with cause 2 (not built), so the
-       poisoned index word is never used as an address.
+     - The ordered indexed store completes with cause 2 (not built). The
+       gather with a poisoned index word traps with cause 19 at that element.
    * - ``reads_outstanding``
-     - A stream of vle64.v at LMUL 2 keeps at most 15 reads outstanding (one
-       128-byte read per load, with the free physical registers limiting the
-       loads in flight), and vluxei64.v completes with cause 2 (not built).
-   * - ``spike_gather_sum``
-     - vluxei64.v completes with cause 2 (not built) where Spike executes it.
+     - A stream of vle64.v at LMUL 2 keeps at most 15 reads outstanding. A
+       load is one four-beat burst, and the 32 free physical registers hold 16
+       such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
    * - ``spike_segment``
      - Unit-stride, strided and indexed segment accesses complete with cause 2
        (not built) where Spike executes them.
    * - ``gather``
-     - vluxei64.v completes with cause 2 (not built), so the probe gather
-       fails and nothing is measured.
-   * - ``secded_fma``
-     - A vfmacc.vv that reads a poisoned word of vs2 completes with cause 19
-       and vstart set to an element of that word (13 with seed 1), where the
-       interface requires vstart 0 for a hardware error outside memory.
-       Integer consumers and the reductions report vstart 0.
+     - Measured 0.441 elements per cycle against the 0.75 target (2323 cycles
+       for 1024 elements with the index registers loaded ahead, 0.390 for the
+       simple loop).
 
 2 Features not yet verified
 ===========================
@@ -74,9 +68,11 @@ pass on a trap. The reference model executes every form, and
 ``model_vs_spike`` checks it against Spike on gather, strided, segment
 (unit-stride, strided and indexed) and fault-only-first kernels. The plusarg
 ``+model_full`` runs a test against that full execution. The unit does not
-yet execute indexed or segment forms, so their address, ordering, coalescing
-and fault paths are checked in the address unit's own testbench and in the
-model only.
+yet execute indexed stores or segment forms, so their address, ordering and
+fault paths are checked in the address unit's own testbench and in the model
+only. A strided access with rs2 = x0, where elements may share a request, is
+checked in the address unit's testbench only, because the harness always
+names x11 for the stride.
 
 The error collisions of the load and store buffers (two classes in one
 event, and counts above seven) are checked in the RAS and memory unit tests
@@ -100,12 +96,12 @@ whose execution is missing completes with cause 2 (illegal instruction), as
 
    * - Feature
      - State
-   * - Indexed and segment accesses
-     - Indexed loads and stores (ordered and unordered) and segment accesses
-       of every kind, including segment fault-only-first loads, raise
-       cause 2. The address unit generates their requests, but the memory
-       unit has no return side for them yet (per-element row and offset,
-       shared pieces, field-wise write-back).
+   * - Indexed stores and segment accesses
+     - Indexed stores (ordered and unordered) and segment accesses of every
+       kind, including segment fault-only-first loads, raise cause 2. The
+       address unit generates their requests, but the memory unit has no
+       store side for scatters (a second piece of an element needs the
+       element's start offset) and no field-wise return for segments.
    * - Full-design synthesis
      - ``make synth`` of ``ncv_top`` was stopped by the operating system at
        10.2 GB after 53 minutes, in the first optimization pass after
@@ -140,32 +136,44 @@ measured figure and the make target that measured it.
      - 94.3 %
      - Meets 90 % (``make test``, ``bw_vse64``).
    * - Dependent FMA chain
-     - 78.5 %
-     - Misses 90 % of four FP64 FMAs per cycle (``make test``,
+     - 97.6 %
+     - Meets 90 % of four FP64 FMAs per cycle (``make test``,
        ``fma_chain``).
    * - Kill to next issue
      - 3 cycles
      - Meets 6 cycles with 48 reads outstanding from 24 vle64.v that each
        cross a 128-byte boundary (``make test``, ``kill_latency``).
    * - 48 reads outstanding
-     - 15
-     - Misses 48 for a stream of vle64.v at LMUL 2, and the one-gather figure
-       is not measured (``make test``, ``reads_outstanding``).
+     - 48, 48, 15
+     - Met by one vluxei64.v at LMUL 8 (``make test``,
+       ``reads_outstanding``) and by 24 vle64.v that each cross a 128-byte
+       boundary (``kill_latency``). A stream of vle64.v at LMUL 2 keeps 15
+       reads outstanding (``reads_outstanding``): a load is one four-beat
+       burst, and the 32 free physical registers hold 16 such loads in
+       flight, so this stream cannot reach 48 with the bursts of the
+       architecture.
    * - Gather
-     - not measured
-     - Indexed loads are not built (``gather``).
+     - 0.441
+     - Misses 0.75 elements per cycle (``make test``, ``gather``). The simple
+       loop, with each index load right before its gather, reaches 0.390.
    * - 400 MHz
-     - -455 ps
+     - -320.6 ps
      - Unit synthesis before placement (``make synth UNIT=<unit>``) misses
-       timing in ``ncv_issue`` (-455 ps, write-back broadcast to read request
-       through the scoreboard and bank arbiter), ``ncv_ialu`` (-106 ps,
-       operand beat into the result queue) and ``ncv_rename`` (-42 ps, a
-       port-to-port path of the combinational rename stage). The full design
-       has not finished synthesis, and only ``ncv_ras`` has been laid out.
+       timing in ``ncv_issue`` only, by 320.6 ps on the port-to-port path from
+       the write-back broadcast through the load-store queue selection to the
+       address-unit micro-op, after two rounds of fixes (-454.9 ps before).
+       ``ncv_mem`` has not been synthesized at its present size, the full
+       design has not finished synthesis, and only ``ncv_ras`` has been laid
+       out (``syn/README.rst``).
+   * - Mutants
+     - 29 of 30 killed
+     - Meets the target (``make mutants``, in CI). Row 25 survives and is
+       waived as proved equivalent by ``eqy``.
    * - Coverage
      - 89.9 % lines, 91.7 % branches
      - Misses 90 % of lines (``make coverage``, top-level suite only, failing
-       tests not merged). ``make coverage`` exits non-zero on the miss, so it
+       tests not merged, measured before the strided, gather and FP reduction
+       tests were added). ``make coverage`` exits non-zero on the miss, so it
        is not part of CI yet. Four of the six corner-case cover points of the
        verification plan are not reached.
 
@@ -186,28 +194,27 @@ of them fails a test today.
        16 of the 72 bit positions, because every (72, 64) code aliases some
        double errors onto the reserved poison syndrome.
    * - VRF error reporting
-     - A beat with a corrected and an uncorrectable lane reports only the
-       uncorrectable lanes, corrected errors are not written back, and a
-       stored double-bit error is counted again on every read.
-   * - RAS event ports
-     - Each port carries one error class per cycle. Two classes on one port
-       in one cycle lose the smaller event, and an event count saturates at
-       seven.
+     - Corrected errors are not written back, and a stored double-bit error
+       is counted again on every read.
    * - Load hold
      - A load waits for an older store whose bounding address range it
-       overlaps, which is conservative. At most eight loads and eight stores
-       are tracked by the memory engines at a time.
+       overlaps, which is conservative.
+   * - Masked accesses in flight
+     - The 512-bit masks of the load and store tables sit in side tables of
+       eight entries, so at most eight masked loads and eight masked stores
+       are in flight. A ninth waits for a free mask slot.
    * - FP pipe latency
      - Compares, min/max, sign, class, estimate and convert results take the
        FMA depth of six cycles instead of two, which adds chaining latency.
        A divide beat stops the FP pipe, and divide throughput is one beat
        per about 31 cycles.
    * - File size
-     - ``ncv_perm.sv``, ``ncv_fpu.sv`` and ``ncv_mem_readout.sv`` exceed the
-       house limit of about 600 lines of logic.
+     - ``ncv_agu.sv`` holds about 690 lines of logic, past the house limit
+       of about 600.
    * - Issue-queue area
-     - The issue unit holds about 31,000 flops, most of them queue payloads of
-       about 600 bits per entry.
+     - The issue unit holds about 34,800 flops, most of them queue payloads of
+       about 600 bits per entry and the six-beat operand streams of the FP
+       sequencer.
    * - Rename proof
      - ``formal/rename_freelist.sby`` is bounded at depth 7 on a reduced
        instance, and the abc engines give no counterexample trace.
@@ -216,10 +223,3 @@ of them fails a test today.
        and 16. The read progress bound holds only with watchdog epochs at
        least 16 cycles apart, and a steady stream of B responses on other IDs
        can delay the report of a write time-out without bound.
-   * - Mutants
-     - ``make mutants`` ends with 27 of 30 deliberate test bugs killed. Row 9
-       (``ncv_mem_wreng``, a store beat with an uncorrectable error in only
-       some strobed bytes) survives and needs a memory-engine test, and row
-       17 (``ncv_perm``) runs into the wall-clock limit because ``perm_tb``
-       keeps running after its first failed check. Row 25 is proved
-       equivalent by eqy and waived. The target is therefore not yet in CI.

@@ -52,9 +52,9 @@ The following features are built and run in the top-level or unit tests.
 | Front end | Decode of every V 1.0 encoding, legality and overlap checks, vl = 0 and vstart >= vl cases, four branch checkpoints, kill by tag, kill-all, resolve, precise traps with restart from vstart |
 | Integer | Every integer and fixed-point instruction with vxrm and vxsat, 64x64 multiply-accumulate, radix-4 divider, carry-split sub-word adder |
 | Floating point | FP32 and FP64 FMA family with widening forms, compares, min/max, sign injection, class, merge, every conversion, vfrec7, vfrsqrt7, divide and square root, all rounding modes and flags |
-| Permutation | Slides, scalar moves, vrgather, vrgatherei16, vcompress, mask-logical and mask-scan instructions, viota, vid, integer reductions |
-| Memory | Unit-stride, whole-register and mask loads and stores, 16-entry micro-TLB with two misses outstanding, 48 read and 16 write IDs, store commit and drain, same-AWID ordering of overlapping writes, load hold against older stores, watchdog with quarantine on its own reset |
-| RAS | SECDED on the register file and both buffers, poison, APB counters, first-error log and interrupt |
+| Permutation | Slides, scalar moves, vrgather, vrgatherei16, vcompress, mask-logical and mask-scan instructions, viota, vid, integer reductions, FP reductions (ordered and unordered sums, min and max, widening forms) on the unit's own pipelined FP adder |
+| Memory | Unit-stride, whole-register, mask and strided loads and stores, unit-stride fault-only-first loads, indexed loads (ordered and unordered) with elements in one 32-byte block sharing a read, 16-entry micro-TLB with two misses outstanding, 48 read and 16 write IDs, load and store tables as deep as the ROB, store commit and drain, same-AWID ordering of overlapping writes, load hold against older stores, poisoned store data reported as a hardware error, watchdog with quarantine on its own reset |
+| RAS | SECDED on the register file and both buffers, poison, APB counters that count every corrected and uncorrectable word once, first-error log and interrupt |
 
 Instructions whose execution is not built complete with an illegal-instruction
 exception. The list is in section 4 of `doc/interface.rst`, and
@@ -68,14 +68,16 @@ target that produced it.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| vle64 at LMUL 8 over 16 KiB, 40-cycle memory | 88.3 % of 32 B per cycle | 90 % | `make test` (`bw_vle64`) |
+| vle64 at LMUL 8 over 16 KiB, 40-cycle memory | 90.8 % of 32 B per cycle | 90 % | `make test` (`bw_vle64`) |
 | vse64 at LMUL 8 over 16 KiB, 40-cycle memory | 94.3 % of 32 B per cycle | 90 % | `make test` (`bw_vse64`) |
-| Dependent vfmacc.vv chain at LMUL 8 | 78.5 % of four FP64 FMAs per cycle | 90 % | `make test` (`fma_chain`) |
-| Kill to next correct-path issue | not measured (test fails first) | 6 cycles | `make test` (`kill_latency`) |
-| vluxei64 gather | not measured (indexed loads not built) | 0.75 elements per cycle | `make test` (`gather`) |
-| Synthesis of each unit at 400 MHz, slow corner, before placement | 6 of 9 units meet timing, worst miss -455 ps in `ncv_issue` | 0 ps | `make synth UNIT=<unit>` |
+| Dependent vfmacc.vv chain at LMUL 8 | 97.6 % of four FP64 FMAs per cycle | 90 % | `make test` (`fma_chain`) |
+| Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
+| vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.441 elements per cycle | 0.75 elements per cycle | `make test` (`gather`) |
+| Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 15 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
+| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 10 units meet timing, `ncv_issue` misses by 320.6 ps (write-back broadcast to the address-unit micro-op, port to port) | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
-| Line and branch coverage of the top-level suite | 89.9 % lines, 91.7 % branches | 90 % | `make coverage` |
+| Deliberate test bugs (mutants) killed | 29 of 30, row 25 proved equivalent and waived | 30, at most two waived | `make mutants` |
+| Line and branch coverage of the top-level suite | 89.9 % lines, 91.7 % branches, measured before the strided, gather and FP reduction tests were added | 90 % | `make coverage` |
 | Layout of `ncv_ras` | routed, 0 DRC, setup 594 / 896 ps and hold 33 / 17 ps at WC / BC | no negative slack | `make pnr UNIT=ncv_ras` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
@@ -98,11 +100,12 @@ run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
 The test command is
 
 ```
-make -k lint test elab formal
+make -k lint test elab formal mutants MUTANT_JOBS=4
 ```
 
 `.ci/run` installs what the checks need and runs this command. `make formal`
-runs the SymbiYosys proofs in `formal/`. `make model` runs the Murphi models,
-`make coverage` measures line and branch coverage of the top-level suite, and
-`make synth` and `make pnr` run the implementation flow. These four do not run
-in CI.
+runs the SymbiYosys proofs in `formal/`, and `make mutants` applies each
+deliberate test bug of `dv/mutants/table.tsv` to a copy of the RTL and runs
+its test. `make model` runs the Murphi models, `make coverage` measures line
+and branch coverage of the top-level suite, and `make synth` and `make pnr`
+run the implementation flow. These four do not run in CI.
