@@ -168,7 +168,8 @@ measured figure and the make target that measured it.
    * - Mutants
      - 29 of 30 killed
      - Meets the target (``make mutants``, in CI). Row 25 survives and is
-       waived as proved equivalent by ``eqy``.
+       waived as equivalent by argument. ``eqy`` proved it on the earlier
+       rename stage but fails on 21 of 1,599 partitions of the present one.
    * - Coverage
      - 89.9 % lines, 91.7 % branches
      - Misses 90 % of lines (``make coverage``, top-level suite only, failing

@@ -76,7 +76,7 @@ target that produced it.
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 15 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
 | Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 10 units meet timing, `ncv_issue` misses by 320.6 ps (write-back broadcast to the address-unit micro-op, port to port) | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
-| Deliberate test bugs (mutants) killed | 29 of 30, row 25 proved equivalent and waived | 30, at most two waived | `make mutants` |
+| Deliberate test bugs (mutants) killed | 29 of 30, row 25 waived as equivalent (argued, not proved on the present rename stage) | 30, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 89.9 % lines, 91.7 % branches, measured before the strided, gather and FP reduction tests were added | 90 % | `make coverage` |
 | Layout of `ncv_ras` | routed, 0 DRC, setup 594 / 896 ps and hold 33 / 17 ps at WC / BC | no negative slack | `make pnr UNIT=ncv_ras` |
 
