@@ -157,14 +157,16 @@ measured figure and the make target that measured it.
      - Misses 0.75 elements per cycle (``make test``, ``gather``). The simple
        loop, with each index load right before its gather, reaches 0.390.
    * - 400 MHz
-     - -320.6 ps
+     - -2,678.8 ps
      - Unit synthesis before placement (``make synth UNIT=<unit>``) misses
-       timing in ``ncv_issue`` only, by 320.6 ps on the port-to-port path from
-       the write-back broadcast through the load-store queue selection to the
-       address-unit micro-op, after two rounds of fixes (-454.9 ps before).
-       ``ncv_mem`` has not been synthesized at its present size, the full
-       design has not finished synthesis, and only ``ncv_ras`` has been laid
-       out (``syn/README.rst``).
+       timing in ``ncv_mem`` by 2,678.8 ps (B response through the write
+       tracking into the per-burst counters, and the AR sent combinationally
+       from the accepted request, which misses even at BC) and in
+       ``ncv_issue`` by 320.6 ps on the port-to-port path from the write-back
+       broadcast through the load-store queue selection to the address-unit
+       micro-op, after two rounds of fixes (-454.9 ps before). The full design
+       has not finished synthesis, and only ``ncv_ras`` has been laid out
+       (``syn/README.rst``).
    * - Mutants
      - 29 of 30 killed
      - Meets the target (``make mutants``, in CI). Row 25 survives and is

@@ -74,7 +74,7 @@ target that produced it.
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.441 elements per cycle | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 15 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 10 units meet timing, `ncv_issue` misses by 320.6 ps (write-back broadcast to the address-unit micro-op, port to port) | 0 ps | `make synth UNIT=<unit>` |
+| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing, `ncv_mem` misses by 2,678.8 ps (B response into the write tracking, AR sent combinationally from the request) and `ncv_issue` by 320.6 ps (write-back broadcast to the address-unit micro-op, port to port) | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 29 of 30, row 25 waived as equivalent (argued, not proved on the present rename stage) | 30, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 89.9 % lines, 91.7 % branches, measured before the strided, gather and FP reduction tests were added | 90 % | `make coverage` |
