@@ -85,6 +85,8 @@ rtl/ncv_agu_tlb.sv
 rtl/ncv_agu_miss.sv
 rtl/ncv_agu_mask.sv
 rtl/ncv_agu_stride.sv
+rtl/ncv_agu_run.sv
+rtl/ncv_agu_chan.sv
 rtl/ncv_agu_index.sv
 rtl/ncv_agu.sv
 rtl/ncv_mem_rd_ids.sv

@@ -54,22 +54,6 @@ module ncv_agu
   localparam int unsigned ByteW = 14;
   localparam int unsigned MaskWords = Vlen / LaneBits;
 
-  // Segment index of a byte offset below 1024 as (offset * SegRecip) >> 16,
-  // exact for every segment size of two to eight fields
-  typedef logic [16:0] recip_t;
-
-  function automatic recip_t [7:0][3:0] seg_recip_table();
-    recip_t [7:0][3:0] table_value;
-    for (int fields = 1; fields <= 8; fields++) begin
-      for (int eew = 0; eew < 4; eew++) begin
-        table_value[fields-1][eew] = recip_t'((65536 + (fields << eew) - 1) / (fields << eew));
-      end
-    end
-    return table_value;
-  endfunction
-
-  localparam recip_t [7:0][3:0] SegRecip = seg_recip_table();
-
   // ==========================================================================
   // Instruction intake
   // ==========================================================================
@@ -179,31 +163,27 @@ module ncv_agu
   // Current instruction
   // ==========================================================================
 
-  lsu_insn_t              hdr_q;
-  logic                   single_q;
-  logic                   segment_q;
-  recip_t                 recip_q;
-  logic                   strided_q;
-  logic                   indexed_q;
-  logic                   ordered_q;
-  logic                   element_q;
-  preg_t                  v0_preg_q;
-  logic      [VaddrW-1:0] vaddr_q;
-  logic      [VbeatW-1:0] vbeat_q;
-  logic      [       6:0] left_q;
-  logic                   hdr_sent_q;
-  logic                   gen_done_q;
-  logic                   fault_q;
-  logic                   resume_q;
+  lsu_insn_t       hdr_q;
+  logic            single_q;
+  logic            segment_q;
+  logic            strided_q;
+  logic            indexed_q;
+  logic            ordered_q;
+  logic            element_q;
+  preg_t           v0_preg_q;
+  logic            hdr_sent_q;
+  logic            gen_done_q;
+  logic            fault_q;
+  logic            resume_q;
 
-  logic                   flush_cur;
-  logic                   last_load;
-  logic                   fault_load;
-  logic                   gen_fire;
-  logic                   hdr_fire;
-  logic      [       2:0] burst_beats;
-  logic                   final_burst;
-  logic                   poison_kind;
+  logic            flush_cur;
+  logic            last_load;
+  logic            fault_load;
+  logic            gen_fire;
+  logic            hdr_fire;
+  logic      [2:0] burst_beats;
+  logic            final_burst;
+  logic            poison_kind;
 
   assign flush_cur = cur_valid_q && flush_hits(flush_i, hdr_q.rob_id);
 
@@ -234,24 +214,11 @@ module ncv_agu
       hdr_q     <= hdr_in;
       single_q  <= empty_in;
       segment_q <= unit_in && segment_in;
-      recip_q   <= SegRecip[uop.mem.nf][uop.vd.eew];
       strided_q <= strided_in;
       indexed_q <= indexed_in;
       ordered_q <= indexed_in && (uop.mem.mop == MopIdxOrd);
       element_q <= strided_in || indexed_in;
       v0_preg_q <= uop_i.v0_preg;
-      vaddr_q   <= {uop.scalar[VaddrW-1:5], 5'd0};
-      vbeat_q   <= VbeatW'(first_beat_in);
-      left_q    <= hdr_in.row_count;
-    end else if (resume_q) begin
-      // A resumed access adds its first beat in the cycle after intake, which
-      // keeps the vstart product off the path from the micro-op input
-      vaddr_q <= vaddr_q + VaddrW'({vbeat_q, 5'd0});
-    end else if (gen_fire) begin
-      // Every burst but the last ends on a 128-byte boundary
-      vaddr_q <= {vaddr_q[VaddrW-1:7] + 1'b1, 7'd0};
-      vbeat_q <= vbeat_q + VbeatW'(burst_beats);
-      left_q  <= left_q - 7'(burst_beats);
     end
   end
 
@@ -306,7 +273,6 @@ module ncv_agu
   // Burst generation
   // ==========================================================================
 
-  logic        [           2:0] room;
   logic        [    VaddrW-1:0] gen_vaddr;
   logic                         stride_valid;
   logic                         stride_take;
@@ -316,6 +282,7 @@ module ncv_agu
   elem_idx_t                    stride_low_elem;
   elem_idx_t                    stride_first;
   logic        [           1:0] stride_piece;
+  logic        [           4:0] stride_offset;
   logic                         stride_final;
   logic                         index_valid;
   logic                         index_take;
@@ -324,6 +291,7 @@ module ncv_agu
   logic                         index_poison;
   elem_idx_t                    index_elem;
   logic        [           1:0] index_piece;
+  logic        [           4:0] index_offset;
   logic                         index_shared;
   logic                         index_final;
   logic                         walk_valid;
@@ -333,28 +301,18 @@ module ncv_agu
   elem_idx_t                    walk_low;
   elem_idx_t                    walk_first;
   logic        [           1:0] walk_piece;
+  logic        [           4:0] walk_offset;
   logic                         walk_final;
   logic                         shared;
-  logic        [BurstBeats-1:0] span;
   logic                         fault_any;
-  logic        [BurstBeats-1:0] span_live;
-  logic        [BurstBeats-1:0] span_poison;
+  logic        [    VaddrW-1:0] run_vaddr;
+  logic                         run_final;
+  logic                         run_live;
+  logic                         run_poison;
+  logic                         range_valid;
   logic                         burst_live;
   logic                         burst_poison;
   logic signed [RegOffsetW-1:0] reg_offset;
-  logic        [         VlW:0] first_elem;
-  logic        [      Vlen-1:0] from_first;
-  logic        [    VbeatW-1:0] next_vbeat;
-  logic        [           2:0] next_beats;
-  logic        [           9:0] next_low_byte;
-  logic        [           9:0] seg_high_byte;
-  logic        [         VlW:0] next_seg_first;
-  logic        [         VlW:0] seg_after_calc;
-  logic                         range_valid_q;
-  logic        [         VlW:0] seg_first_q;
-  logic        [         VlW:0] seg_after_q;
-  logic        [      Vlen-1:0] from_after;
-  logic        [      Vlen-1:0] seg_range;
   logic                         elem_found;
   elem_idx_t                    elem_low;
 
@@ -366,105 +324,55 @@ module ncv_agu
   assign walk_low = indexed_q ? index_elem : stride_low_elem;
   assign walk_first = indexed_q ? index_elem : stride_first;
   assign walk_piece = indexed_q ? index_piece : stride_piece;
+  assign walk_offset = indexed_q ? index_offset : stride_offset;
   assign walk_final = indexed_q ? index_final : stride_final;
   // Only gathers share reads. A scatter piece keeps its own address.
   assign shared = indexed_q && index_shared && !hdr_q.is_store;
 
-  assign room = 3'(BurstBeats) - 3'(vaddr_q[6:5]);
-  assign burst_beats = element_q ? 3'd1 : (7'(room) < left_q) ? room : left_q[2:0];
-  assign final_burst = single_q || (element_q ? walk_final : (left_q == 7'(burst_beats)));
-  assign span = BurstBeats'((1 << burst_beats) - 1);
-  assign span_live = BurstBeats'(beat_live >> vbeat_q) & span;
-  assign span_poison = BurstBeats'(beat_poison >> vbeat_q) & span;
-  // Unit-stride segments find their active segments by range, because a
-  // byte's segment needs a division by the segment size. Every burst of an
-  // unmasked access holds an element of the window.
-  always_comb begin
-    burst_live   = !hdr_q.masked || (|span_live);
-    burst_poison = hdr_q.masked && (|span_poison);
-    if (element_q) begin
-      burst_live   = walk_live;
-      burst_poison = walk_poison;
-    end else if (segment_q && hdr_q.masked) begin
-      burst_live   = |(elem_live & seg_range);
-      burst_poison = |(elem_poison & seg_range);
-    end
-  end
+  // --------------------------------------------------------------------------
+  // Unit-stride walk
+  // --------------------------------------------------------------------------
 
-  // Strided and indexed requests carry their element piece instead of an
-  // offset
-  assign reg_offset = element_q ? '0 : RegOffsetW'({vbeat_q, 5'd0}) - RegOffsetW'(hdr_q.base_offset);
-  assign gen_vaddr = element_q ? walk_vaddr : vaddr_q;
-
-  // Segment range, one cycle ahead
-  //
-  // The reciprocal products of a burst are taken in the cycle before it is
-  // generated, because ahead of the thermometers and the 512-bit reduction
-  // they miss the clock. The first burst starts from segment 0, which is
-  // exact because no segment below vstart is active. Its upper end is taken
-  // once the start address is final, and only a masked access uses it, whose
-  // mask read takes longer.
-  assign next_vbeat = vbeat_q + VbeatW'(burst_beats);
-  assign next_beats = (left_q - 7'(burst_beats) < 7'(BurstBeats)) ? 3'(left_q - 7'(burst_beats))
-                                                                  : 3'(BurstBeats);
-  assign next_low_byte = 10'({next_vbeat, 5'd0} - (VbeatW + 5)'(hdr_q.base_offset));
-  assign seg_high_byte = range_valid_q ? next_low_byte + 10'({next_beats, 5'd0}) - 10'd1
-                                       : next_low_byte - 10'd1;
-  assign next_seg_first = (VlW + 1)'((27'(next_low_byte) * 27'(recip_q)) >> 16);
-  assign seg_after_calc = (VlW + 1)'((27'(seg_high_byte) * 27'(recip_q)) >> 16) + (VlW + 1)'(1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      range_valid_q <= 1'b0;
-    end else if (accept) begin
-      range_valid_q <= 1'b0;
-    end else if (cur_valid_q && !resume_q && !gen_fire) begin
-      range_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      seg_first_q <= '0;
-    end else if (gen_fire) begin
-      seg_first_q <= next_seg_first;
-    end
-    if (gen_fire || !range_valid_q) begin
-      seg_after_q <= seg_after_calc;
-    end
-  end
-
-  // Lowest active element at or above the burst's first byte
-  always_comb begin
-    first_elem = (reg_offset < 0) ? '0 : (VlW + 1)'(reg_offset >>> hdr_q.eew);
-    if (segment_q) first_elem = seg_first_q;
-  end
-
-  ncv_agu_thermo #(
-      .Width (Vlen),
-      .ValueW(VlW + 1)
-  ) u_from_after (
-      .value_i(seg_after_q),
-      .ge_o   (from_after)
+  ncv_agu_run #(
+      .WinBeats(MaxWinBeats)
+  ) u_run (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (accept),
+      .base_i       ({uop.scalar[VaddrW-1:5], 5'd0}),
+      .first_beat_i (VbeatW'(first_beat_in)),
+      .row_count_i  (hdr_in.row_count),
+      .nf_i         (uop.mem.nf),
+      .start_eew_i  (uop.vd.eew),
+      .busy_i       (cur_valid_q),
+      .resume_i     (resume_q),
+      .single_i     (single_q),
+      .element_i    (element_q),
+      .segment_i    (segment_q),
+      .masked_i     (hdr_q.masked),
+      .eew_i        (hdr_q.eew),
+      .base_offset_i(hdr_q.base_offset),
+      .vstart_i     (hdr_q.vstart),
+      .take_i       (gen_fire),
+      .live_i       (elem_live),
+      .poison_i     (elem_poison),
+      .beat_live_i  (beat_live),
+      .beat_poison_i(beat_poison),
+      .vaddr_o      (run_vaddr),
+      .beats_o      (burst_beats),
+      .final_o      (run_final),
+      .reg_offset_o (reg_offset),
+      .live_o       (run_live),
+      .poison_o     (run_poison),
+      .range_valid_o(range_valid),
+      .found_o      (elem_found),
+      .low_o        (elem_low)
   );
 
-  assign seg_range = from_first & ~from_after;
-
-  ncv_agu_thermo #(
-      .Width (Vlen),
-      .ValueW(VlW + 1)
-  ) u_from_first (
-      .value_i(first_elem),
-      .ge_o   (from_first)
-  );
-
-  ncv_agu_ffs #(
-      .Width(Vlen)
-  ) u_ffs (
-      .value_i(elem_live & from_first),
-      .found_o(elem_found),
-      .index_o(elem_low)
-  );
+  assign final_burst  = single_q || (element_q ? walk_final : run_final);
+  assign burst_live   = element_q ? walk_live : run_live;
+  assign burst_poison = element_q ? walk_poison : run_poison;
+  assign gen_vaddr    = element_q ? walk_vaddr : run_vaddr;
 
   // --------------------------------------------------------------------------
   // Strided walk
@@ -492,6 +400,7 @@ module ncv_agu
       .req_low_o   (stride_low_elem),
       .req_first_o (stride_first),
       .req_piece_o (stride_piece),
+      .req_offset_o(stride_offset),
       .req_final_o (stride_final)
   );
 
@@ -529,6 +438,7 @@ module ncv_agu
       .req_poison_o  (index_poison),
       .req_elem_o    (index_elem),
       .req_piece_o   (index_piece),
+      .req_offset_o  (index_offset),
       .req_shared_o  (index_shared),
       .req_final_o   (index_final)
   );
@@ -584,7 +494,7 @@ module ncv_agu
       .rst_ni         (rst_ni),
       .park_valid_i   (park),
       .park_req_i     (gen_req),
-      .park_vaddr_i   ({gen_vaddr[VaddrW-1:5], 5'd0}),
+      .park_vaddr_i   (gen_vaddr),
       .free_o         (miss_free),
       .live_o         (miss_live),
       .fault_o        (miss_fault),
@@ -643,7 +553,7 @@ module ncv_agu
   // A strided request is generated once the walk has closed it
   assign gen_try = cur_valid_q && !gen_done_q && mask_ready && hdr_ok && !flush_cur
                    && !resume_q && (!element_q || single_q || walk_valid)
-                   && (!segment_q || !hdr_q.masked || range_valid_q);
+                   && (!segment_q || !hdr_q.masked || range_valid);
 
   // The first burst and every burst behind a full output register follow
   // the channel ready of the same cycle, and so does the row allocation.
@@ -664,7 +574,7 @@ module ncv_agu
     gen_req.elem_first = element_q ? walk_first : '0;
     gen_req.upper      = element_q && (walk_piece != '0);
     gen_req.piece      = element_q ? walk_piece : '0;
-    gen_req.offset     = indexed_q ? gen_vaddr[4:0] : '0;
+    gen_req.offset     = element_q ? walk_offset : '0;
     gen_req.shared     = shared;
     if (single_q) begin
       gen_req.paddr      = '0;
@@ -698,33 +608,7 @@ module ncv_agu
   // Channel
   // ==========================================================================
 
-  logic      out_valid_q;
-  lsu_req_t  out_q;
-  logic      out_flushed;
-  logic      out_load;
-  lsu_req_t  out_d;
-  logic      hdr_show;
   lsu_insn_t hdr;
-
-  // The header is driven straight from the current instruction, so the
-  // first burst is generated in the cycle it goes out and is sent in the
-  // next. Holding it in the output register would add a cycle before the
-  // first AR.
-  //
-  // A transfer stays valid in the cycle of a flush that hits it, and the
-  // memory engines take and drop it then. Lowering valid in that cycle
-  // would withdraw a transfer under a stalled ready.
-  assign out_flushed = out_valid_q && flush_hits(flush_i, out_q.rob_id);
-  assign hdr_show    = cur_valid_q && !hdr_sent_q && mask_ready && !out_valid_q;
-  assign hdr_fire    = hdr_show && !flush_cur && lsu_req_ready_i;
-  assign hdr_ok      = hdr_sent_q || hdr_fire;
-  assign out_free    = !out_valid_q || lsu_req_ready_i || out_flushed;
-
-  assign miss_take   = miss_out_valid && out_free && !flush_cur;
-  assign out_load    = miss_take || (gen_fire && to_out);
-  assign out_d       = miss_take ? miss_out_req : gen_req;
-  assign last_load   = out_load && out_d.last;
-  assign fault_load  = out_load && out_d.fault;
 
   always_comb begin
     hdr             = hdr_q;
@@ -733,30 +617,28 @@ module ncv_agu
     hdr.mask_poison = hdr_q.masked && !single_q && (|word_poison);
   end
 
-  assign lsu_req_valid_o = out_valid_q || hdr_show;
+  ncv_agu_chan u_chan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .hdr_valid_i    (cur_valid_q && !hdr_sent_q && mask_ready),
+      .drop_i         (flush_cur),
+      .hdr_i          (hdr),
+      .hdr_fire_o     (hdr_fire),
+      .free_o         (out_free),
+      .gen_valid_i    (gen_fire && to_out),
+      .gen_req_i      (gen_req),
+      .miss_valid_i   (miss_out_valid),
+      .miss_req_i     (miss_out_req),
+      .miss_take_o    (miss_take),
+      .load_last_o    (last_load),
+      .load_fault_o   (fault_load),
+      .lsu_req_valid_o(lsu_req_valid_o),
+      .lsu_req_ready_i(lsu_req_ready_i),
+      .lsu_req_o      (lsu_req_o)
+  );
 
-  always_comb begin
-    lsu_req_o         = '0;
-    lsu_req_o.is_insn = !out_valid_q;
-    lsu_req_o.insn    = hdr;
-    lsu_req_o.req     = out_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= 1'b1;
-    end else if (out_flushed || lsu_req_ready_i) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_load) begin
-      out_q <= out_d;
-    end
-  end
+  assign hdr_ok = hdr_sent_q || hdr_fire;
 
   // ==========================================================================
   // Assertions
@@ -772,69 +654,14 @@ module ncv_agu
     else $fatal(1, "ncv_agu supports the default configuration only");
   end
 
-  logic    chan_open_q;
-  rob_id_t chan_rob_q;
-  rob_id_t chan_xfer_rob;
-  logic    chan_flushed;
-
-  assign chan_xfer_rob = lsu_req_o.is_insn ? lsu_req_o.insn.rob_id : lsu_req_o.req.rob_id;
-  assign chan_flushed  = flush_hits(flush_i, chan_xfer_rob);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chan_open_q <= 1'b0;
-      chan_rob_q  <= '0;
-    end else begin
-      if (chan_open_q && flush_hits(flush_i, chan_rob_q)) chan_open_q <= 1'b0;
-      if (lsu_req_valid_o && lsu_req_ready_i && !chan_flushed) begin
-        if (lsu_req_o.is_insn) begin
-          chan_open_q <= 1'b1;
-          chan_rob_q  <= lsu_req_o.insn.rob_id;
-        end else if (lsu_req_o.req.last) begin
-          chan_open_q <= 1'b0;
-        end
-      end
-    end
-  end
-
   memory_uop_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> uop.fu inside {FuLoad, FuStore});
-
-  // Only the half named by is_insn is defined. The transfer may change only
-  // in the cycle after a flush.
-  lsu_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_req_valid_o && !lsu_req_ready_i && !flush_i.valid |=> lsu_req_valid_o && $stable(
-      lsu_req_o.is_insn
-  ) && (lsu_req_o.is_insn ? $stable(
-      lsu_req_o.insn
-  ) : $stable(
-      lsu_req_o.req
-  )));
-
-  flushed_taken_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_req_valid_o && chan_flushed |-> lsu_req_ready_i);
-
-  header_between_insns_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_req_valid_o && lsu_req_o.is_insn |-> !chan_open_q || flush_hits(
-      flush_i, chan_rob_q
-  ));
-
-  request_inside_insn_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_req_valid_o && !lsu_req_o.is_insn |-> chan_open_q && (lsu_req_o.req.rob_id == chan_rob_q));
 
   row_alloc_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_alloc_valid_o |-> (row_alloc_count_o inside {[3'd1 : 3'(BurstBeats)]})
                           && (lsu_rsp_i.rows_free >= (LdRowW + 1)'(row_alloc_count_o)));
-
-  burst_in_block_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gen_fire && !single_q |-> (32'(vaddr_q[6:5]) + 32'(burst_beats)) <= BurstBeats);
 
   window_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -843,29 +670,6 @@ module ncv_agu
   live_burst_has_element_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     gen_fire && !single_q && !element_q && !fault_any && burst_live |-> elem_found);
-
-  single_out_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(miss_take && gen_fire && to_out));
-
-  // Segment range registers against the products of the generation cycle
-  logic [  9:0] check_low_byte;
-  logic [  9:0] check_high_byte;
-  logic [VlW:0] check_first;
-  logic [VlW:0] check_after;
-
-  assign check_low_byte  = (reg_offset < 0) ? '0 : 10'(reg_offset);
-  assign check_high_byte = 10'(reg_offset + RegOffsetW'({burst_beats, 5'd0}) - RegOffsetW'(1));
-  assign check_first     = (VlW + 1)'((27'(check_low_byte) * 27'(recip_q)) >> 16);
-  assign check_after     = (VlW + 1)'((27'(check_high_byte) * 27'(recip_q)) >> 16) + (VlW + 1)'(1);
-
-  segment_first_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gen_fire && segment_q && !single_q |-> (seg_first_q == check_first)
-                                           || (seg_first_q == '0 && check_first <= (VlW + 1)'(hdr_q.vstart)));
-
-  segment_after_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gen_fire && segment_q && hdr_q.masked && !single_q |-> seg_after_q == check_after);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

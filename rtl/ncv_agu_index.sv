@@ -42,6 +42,7 @@ module ncv_agu_index
     output logic                   req_poison_o,
     output elem_idx_t              req_elem_o,
     output logic      [       1:0] req_piece_o,
+    output logic      [       4:0] req_offset_o,
     output logic                   req_shared_o,
     output logic                   req_final_o
 );
@@ -263,11 +264,12 @@ module ncv_agu_index
   end
 
   assign req_valid_o  = running_q && piece_valid_q;
-  assign req_vaddr_o  = (piece_q != '0) ? {piece_block, 5'd0} : addr_q;
+  assign req_vaddr_o  = {piece_block, 5'd0};
   assign req_live_o   = live_q;
   assign req_poison_o = poison_q;
   assign req_elem_o   = piece_elem_q;
   assign req_piece_o  = piece_q;
+  assign req_offset_o = addr_q[4:0];
   assign req_shared_o = live_q && !poison_q && prev_valid_q && (piece_block == prev_block_q);
   assign req_final_o  = (last_elem_q && !split) || finish_i;
 

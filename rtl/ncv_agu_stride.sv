@@ -34,6 +34,7 @@ module ncv_agu_stride
     output elem_idx_t              req_low_o,
     output elem_idx_t              req_first_o,
     output logic      [       1:0] req_piece_o,
+    output logic      [       4:0] req_offset_o,
     output logic                   req_final_o
 );
 
@@ -64,6 +65,7 @@ module ncv_agu_stride
   logic      [BlockW-1:0] acc_block_q;
   elem_idx_t              acc_first_q;
   logic      [       1:0] acc_piece_q;
+  logic      [       4:0] acc_offset_q;
   logic                   acc_live_q;
   logic                   acc_poison_q;
   elem_idx_t              acc_low_q;
@@ -151,6 +153,7 @@ module ncv_agu_stride
       acc_block_q  <= piece_block;
       acc_first_q  <= elem_q[ElemW-1:0];
       acc_piece_q  <= piece_q;
+      acc_offset_q <= addr_q[4:0];
       acc_live_q   <= piece_live;
       acc_poison_q <= piece_poison;
       acc_low_q    <= elem_q[ElemW-1:0];
@@ -163,6 +166,9 @@ module ncv_agu_stride
   assign req_low_o    = acc_low_q;
   assign req_first_o  = acc_first_q;
   assign req_piece_o  = acc_piece_q;
+  // A later piece names where its element starts in the first block, which
+  // the store engine needs to place its bytes
+  assign req_offset_o = (acc_piece_q != '0) ? acc_offset_q : '0;
   assign req_final_o  = walk_end;
 
   // ==========================================================================

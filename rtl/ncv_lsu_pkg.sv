@@ -73,10 +73,13 @@ package ncv_lsu_pkg;
   // (or segment) inside one 32-byte block: piece counts the blocks from the
   // element's first, and upper is set for every piece but the first. A
   // strided request holds the pieces from piece piece of elem_first on that
-  // fall in its block.
+  // fall in its block. offset is the byte of elem_first's first block where
+  // that element starts, so a later piece's bytes sit at block byte
+  // offset + j - 32 * piece for element byte j. A strided request that
+  // starts with piece 0 carries a zero offset.
   //
-  // An indexed request is one piece, and offset gives its first byte in the
-  // block (zero past the first piece). Pieces come in element order, except
+  // An indexed request is one piece, and offset gives where its element
+  // starts in the element's first block. Pieces come in element order, except
   // that a piece parked on a TLB miss of an unordered access may come after
   // higher ones. A gather piece with skip, fault and shared clear reads its
   // block into a row of its own, taken when it was generated. A piece that

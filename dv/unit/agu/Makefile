@@ -17,6 +17,8 @@ SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
            $(ROOT)/rtl/ncv_agu_miss.sv \
            $(ROOT)/rtl/ncv_agu_mask.sv \
            $(ROOT)/rtl/ncv_agu_stride.sv \
+           $(ROOT)/rtl/ncv_agu_run.sv \
+           $(ROOT)/rtl/ncv_agu_chan.sv \
            $(ROOT)/rtl/ncv_agu_index.sv \
            $(ROOT)/rtl/ncv_agu.sv \
            ncv_agu_tb.sv

@@ -214,6 +214,8 @@ int seg_bytes(const Instr& in) {
 
 int seg_pieces(uint64_t addr, int size) { return int(((addr & 31) + uint64_t(size) - 1) >> 5) + 1; }
 
+bool is_segment(const Instr& in) { return in.nf != 0 && in.kind != kKindWhole; }
+
 bool elem_live(const Instr& in, int e) {
   if (e < in.vstart || e >= in.vl) return false;
   if (!in.masked) return true;
@@ -250,13 +252,15 @@ uint32_t block_bytes(uint64_t addr, int size, uint64_t block) {
 // piece per 32-byte block it touches. Consecutive pieces in one block are
 // sent as one single-beat request when none of their bytes overlap. With
 // rs2 = x0 the V specification allows fewer accesses than elements, and
-// every run of pieces in one block is one request.
+// every run of pieces in one block is one request. A request that starts
+// with a later piece carries its element's start in the first block as offset.
 void build_strided(Instr& in, const PageTable& table) {
   const int size = seg_bytes(in);
   struct Piece {
     uint64_t block;
     int elem;
     int piece;
+    int offset;
     uint32_t bytes;
   };
   std::vector<Piece> pieces;
@@ -264,7 +268,7 @@ void build_strided(Instr& in, const PageTable& table) {
     uint64_t addr = in.base + uint64_t(in.stride) * uint64_t(e);
     for (int part = 0; part < seg_pieces(addr, size); part++) {
       const uint64_t block = (addr >> 5) + uint64_t(part);
-      pieces.push_back({block, e, part, block_bytes(addr, size, block)});
+      pieces.push_back({block, e, part, int(addr & 31), block_bytes(addr, size, block)});
     }
   }
   size_t k = 0;
@@ -275,6 +279,7 @@ void build_strided(Instr& in, const PageTable& table) {
     burst.vbeat = int(in.bursts.size());
     burst.elem_first = pieces[k].elem;
     burst.piece = pieces[k].piece;
+    burst.offset = pieces[k].piece != 0 ? pieces[k].offset : 0;
     bool live = false;
     bool poison = false;
     unsigned lowest = 0;
@@ -302,7 +307,8 @@ bool is_indexed(int mop) { return mop == kMopIdxUnord || mop == kMopIdxOrd; }
 // zero-extended index e, one request per element piece in element order.
 // A gather piece in the block of the last active piece before it reads
 // nothing and shares that piece's row. Every other active piece takes the
-// next row, a poisoned one included.
+// next row, a poisoned one included. Every piece carries its element's start
+// in the first block as offset.
 void build_indexed(Instr& in, const PageTable& table) {
   const int size = seg_bytes(in);
   bool prev_valid = false;
@@ -324,7 +330,7 @@ void build_indexed(Instr& in, const PageTable& table) {
       burst.vbeat = int(in.bursts.size());
       burst.elem_first = e;
       burst.piece = part;
-      burst.offset = part != 0 ? 0 : int(addr & 31);
+      burst.offset = int(addr & 31);
       burst.skip = !live;
       burst.fault_elem = unsigned(e);
       if (poison) {
@@ -427,6 +433,8 @@ struct Counters {
   long large_pages = 0, strided = 0, split_elems = 0, flushed_taken = 0, flushed_waiting = 0;
   long indexed = 0, ordered = 0, shared = 0, index_poison = 0, index_split = 0, long_gathers = 0;
   long segments[3] = {0, 0, 0}, three_pieces = 0, segment_ff = 0;
+  long segment_nf[8] = {0, 0, 0, 0, 0, 0, 0, 0}, segment_masked = 0, segment_skips = 0;
+  long segment_traps = 0, segment_resumed = 0, segment_full = 0, segment_frac_index = 0;
   long overlap = 0, stride_x0 = 0;
 };
 
@@ -790,7 +798,7 @@ void Bench::on_request() {
     int order = strided ? index : reg_offset;
     if (order < in->last_offset) count_.out_of_order++;
     if (in->mop == kMopIdxOrd && order < in->last_offset) fail("ordered piece sent after a higher one");
-    if (bool(dut_->req_shared_o) != burst.shared || (indexed && int(dut_->req_offset_o) != burst.offset)) {
+    if (bool(dut_->req_shared_o) != burst.shared || int(dut_->req_offset_o) != burst.offset) {
       std::snprintf(buf, sizeof buf, "piece %d: shared %d/%d offset %u/%d", index,
                     int(dut_->req_shared_o), int(burst.shared), dut_->req_offset_o, burst.offset);
       fail(buf);
@@ -824,6 +832,7 @@ void Bench::on_request() {
           fail(buf);
         }
         if (index == in->fault_index) in->fault_sent = true;
+        if (is_segment(*in) && burst.fault_elem > unsigned(in->vstart)) count_.segment_traps++;
         if (burst.cause == kCauseHwError) count_.poison++;
         if (burst.index_poison) count_.index_poison++;
         if (burst.cause == kCauseLoadPage || burst.cause == kCauseStorePage) count_.page_faults++;
@@ -831,6 +840,7 @@ void Bench::on_request() {
       } else if (burst.skip) {
         if (!skip || fault) fail("expected a skip request");
         count_.skips++;
+        if (is_segment(*in) && in->masked) count_.segment_skips++;
       } else if (fault || skip || dut_->req_paddr_o != burst.paddr) {
         std::snprintf(buf, sizeof buf, "burst %d translation: fault %d skip %d pa %llx want %llx",
                       index, int(fault), int(skip), (unsigned long long)dut_->req_paddr_o,
@@ -870,9 +880,14 @@ void Bench::on_request() {
       count_.overlap++;
     if (is_indexed(in->mop)) (in->mop == kMopIdxOrd ? count_.ordered : count_.indexed)++;
     if (is_indexed(in->mop) && !in->store && in->allocated > kRows) count_.long_gathers++;
-    if (in->nf != 0 && in->kind != kKindWhole) {
+    if (is_segment(*in)) {
       count_.segments[in->mop == kMopUnit ? 0 : (in->mop == kMopStrided ? 1 : 2)]++;
       if (in->kind == kKindFaultFirst) count_.segment_ff++;
+      count_.segment_nf[in->nf]++;
+      if (in->masked) count_.segment_masked++;
+      if (in->vstart != 0) count_.segment_resumed++;
+      if (!(in->emul & 4) && emul_regs(in->emul) * (in->nf + 1) == 8) count_.segment_full++;
+      if (is_indexed(in->mop) && (in->index_emul & 4)) count_.segment_frac_index++;
     }
   }
 }
@@ -1436,14 +1451,19 @@ int Bench::run() {
       "faults: poison %ld page %ld access %ld; mmu requests %ld, out of order %ld, large pages %ld\n"
       "flushes %ld (current %ld), remaps %ld, strided %ld (split elements %ld)\n"
       "indexed %ld, ordered %ld, shared pieces %ld, poisoned indices %ld, split %ld, long %ld\n"
-      "segments: unit %ld strided %ld indexed %ld ff %ld, third-block pieces %ld\n",
+      "segments: unit %ld strided %ld indexed %ld ff %ld, third-block pieces %ld\n"
+      "segments by nf 1..7: %ld %ld %ld %ld %ld %ld %ld; masked %ld (skips %ld), traps past vstart %ld,\n"
+      "  resumed %ld, eight registers %ld, fractional index EMUL %ld\n",
       count_.instrs, count_.loads, count_.stores, count_.masked, count_.skips,
       count_.final_skips, count_.poison, count_.page_faults, count_.access_faults,
       count_.mmu_requests, count_.out_of_order, count_.large_pages, count_.flushes,
       count_.flush_cur, count_.remaps, count_.strided, count_.split_elems, count_.indexed,
       count_.ordered, count_.shared, count_.index_poison, count_.index_split, count_.long_gathers,
       count_.segments[0], count_.segments[1], count_.segments[2], count_.segment_ff,
-      count_.three_pieces);
+      count_.three_pieces, count_.segment_nf[1], count_.segment_nf[2], count_.segment_nf[3],
+      count_.segment_nf[4], count_.segment_nf[5], count_.segment_nf[6], count_.segment_nf[7],
+      count_.segment_masked, count_.segment_skips, count_.segment_traps, count_.segment_resumed,
+      count_.segment_full, count_.segment_frac_index);
 
   // A run that never reached a case has not tested it
   const std::pair<const char*, long> needed[] = {
@@ -1462,7 +1482,16 @@ int Bench::run() {
       {"split indexed elements", count_.index_split},
       {"gathers of more than 64 rows", count_.long_gathers},
       {"flushes of a waiting transfer", count_.flushed_waiting},
-      {"overlapping strided elements", count_.overlap}, {"strided with rs2 = x0", count_.stride_x0}};
+      {"overlapping strided elements", count_.overlap}, {"strided with rs2 = x0", count_.stride_x0},
+      {"segments of two fields", count_.segment_nf[1]}, {"segments of three fields", count_.segment_nf[2]},
+      {"segments of four fields", count_.segment_nf[3]}, {"segments of five fields", count_.segment_nf[4]},
+      {"segments of six fields", count_.segment_nf[5]}, {"segments of seven fields", count_.segment_nf[6]},
+      {"segments of eight fields", count_.segment_nf[7]}, {"masked segments", count_.segment_masked},
+      {"masked-off segment requests", count_.segment_skips},
+      {"segment traps past vstart", count_.segment_traps},
+      {"resumed segments", count_.segment_resumed},
+      {"segments of eight registers", count_.segment_full},
+      {"indexed segments of fractional index EMUL", count_.segment_frac_index}};
   for (const auto& item : needed) {
     if (item.second == 0) fail(std::string("case never reached: ") + item.first);
   }
