@@ -104,7 +104,8 @@ module ncv_agu
 
   // Strided elements share a request only when their bytes cannot overlap,
   // or when rs2 = x0, where the V specification allows fewer accesses than
-  // active elements
+  // active elements. The header carries seven stride bits, so the memory
+  // engines can follow a shared request only while the stride is small.
   always_comb begin
     stride_small_in = ($signed(uop.scalar2) >= -64'sd64) && ($signed(uop.scalar2) < 64'sd64);
     share_in = uop.mem.stride_x0 || ($signed(uop.scalar2) >= $signed(xlen_t'(size_in))) ||
@@ -388,7 +389,7 @@ module ncv_agu
       .vstart_i    (uop.vstart),
       .vl_i        (uop.vl),
       .size_i      (size_in),
-      .share_i     (share_in),
+      .share_i     (share_in && stride_small_in),
       .mask_ready_i(mask_ready),
       .live_i      (elem_live),
       .poison_i    (elem_poison),

@@ -264,6 +264,9 @@ void build_strided(Instr& in, const PageTable& table) {
     uint32_t bytes;
   };
   std::vector<Piece> pieces;
+  // The header carries seven stride bits, so pieces of different elements
+  // share a request only while the stride is small
+  const bool small = in.stride >= -64 && in.stride < 64;
   for (int e = in.vstart; e < in.vl; e++) {
     uint64_t addr = in.base + uint64_t(in.stride) * uint64_t(e);
     for (int part = 0; part < seg_pieces(addr, size); part++) {
@@ -285,7 +288,7 @@ void build_strided(Instr& in, const PageTable& table) {
     unsigned lowest = 0;
     uint32_t covered = 0;
     while (k < pieces.size() && (pieces[k].block << 5) == burst.vaddr &&
-           (covered == 0 || in.stride_x0 || (covered & pieces[k].bytes) == 0)) {
+           (covered == 0 || in.stride_x0 || (small && (covered & pieces[k].bytes) == 0))) {
       covered |= pieces[k].bytes;
       int e = pieces[k].elem;
       if (elem_live(in, e)) {
@@ -543,6 +546,12 @@ Instr Bench::make_random() {
   if (in.kind != kKindWhole && in.kind != kKindMask && rand_pct(25)) {
     const int regs = (in.emul & 4) ? 1 : emul_regs(in.emul);
     if (8 / regs >= 2) in.nf = rand_range(1, 8 / regs - 1);
+  }
+  // A stride just past the segment, where the next segment can start in the
+  // last block of this one
+  if (in.mop == kMopStrided && in.nf != 0 && rand_pct(30)) {
+    in.stride = (rand_pct(50) ? 1 : -1) * int64_t(seg_bytes(in) + rand_range(0, 31));
+    in.stride_x0 = false;
   }
   if (is_indexed(in.mop)) return in;
   if (in.masked) {
@@ -1346,10 +1355,11 @@ bool Bench::directed_gather_rate() {
   return errors_ == 0;
 }
 
-// Strided loads and stores whose elements overlap. Without rs2 = x0 every
-// element piece must reach memory as a request of its own, so the count is
-// taken from the addresses alone. With rs2 = x0 and a zero stride the
-// elements of one block may go as one request.
+// Strided loads and stores whose elements overlap, or whose stride is too
+// large for the header's seven stride bits. Without rs2 = x0 every element
+// piece must reach memory as a request of its own, so the count is taken
+// from the addresses alone. With rs2 = x0 and a zero stride the elements of
+// one block may go as one request.
 bool Bench::directed_overlap() {
   directed_ = true;
   chan_ready_pct_ = 100;
@@ -1367,7 +1377,8 @@ bool Bench::directed_overlap() {
   };
   static const Case kCases[] = {
       {3, 0, 8, 0, false, 0x40},  {3, 0, 8, 0, true, 0x40},     {2, 0, 16, 2, false, 0x3c},
-      {3, 0, 12, -3, false, 0x100}, {0, 0, 40, 0, false, 0x21}, {1, 2, 10, 4, false, 0x1b}};
+      {3, 0, 12, -3, false, 0x100}, {0, 0, 40, 0, false, 0x21}, {1, 2, 10, 4, false, 0x1b},
+      {3, 7, 8, 70, false, 0x1d},   {3, 7, 8, -67, false, 0x400}};
   int checked = 0;
   for (const bool store : {false, true}) {
     for (const Case& item : kCases) {
