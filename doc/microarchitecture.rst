@@ -533,13 +533,14 @@ header goes out and reaches the channel register one cycle later. Unit-stride,
 whole-register and mask accesses are byte runs cut into INCR bursts of at most
 four beats that never cross a 128-byte boundary. Strided requests are one beat
 each and merge the pieces of consecutive elements that fall in one 32-byte
-block. An element that crosses a block is sent as two pieces. Indexed requests
-name one element piece, and a gather piece whose block is already being read
-by a lower piece of the same access is marked shared and sends no read. The
-memory engines return gather data as described in section 9.2. They do not
-yet write scatter or segment data, so dispatch completes indexed stores and
-every segment form with cause 2 as listed in section 4 of the interface
-specification.
+block, provided the elements cannot overlap and the stride lies between
+-64 and 63 bytes, because the header carries seven stride bits for the memory
+engines to follow. An element or segment is sent as one piece per block it touches, up to
+three for a segment of 64 bytes. Indexed requests name one element piece, and
+a gather piece whose block is already being read by a lower piece of the same
+access is marked shared and sends no read. The memory engines return gather
+data as described in section 9.2 and write scatter and segment store data as
+described in section 9.3.
 
 The micro-TLB is fully associative with 16 entries for 4 KiB, 2 MiB and 1 GiB
 pages. A miss parks its element in one of two miss slots and later elements
@@ -549,8 +550,45 @@ has an untranslated element. A fault is kept as the lowest faulting element.
 Past a load fault the remaining bursts still take their rows, and only the
 final one is sent, as a skip carrying the last flag.
 
+Strided and indexed requests carry a block-aligned address, and each names
+its element piece by element and piece number (blocks counted from the
+element's first block). The offset field gives the byte at which the element
+starts in its first block. Every indexed piece carries it, and so does a
+strided request that starts with a later piece, so element byte j of a later
+piece lies at block byte offset + j - 32 * piece. The memory engines place
+such a piece without its lower piece, which can arrive later when it is parked
+on a TLB miss. Unit-stride requests and strided requests that start with the
+first piece of an element carry offset 0.
+
 Load rows are taken from the ring tail when a burst is generated, before
 translation, so a parked element keeps its place in element order.
+
+The address unit is built from the following blocks.
+
+.. list-table:: Address unit blocks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``ncv_agu``
+     - Instruction intake, header, burst kind, row allocation
+   * - ``ncv_agu_mask``
+     - Mask read from v0, active and poisoned elements and beats
+   * - ``ncv_agu_run``
+     - Unit-stride burst walk, segment range, lowest active element
+   * - ``ncv_agu_stride``
+     - Strided walk and merging of pieces in one block
+   * - ``ncv_agu_index``
+     - Index beat reads, indexed walk and read sharing
+   * - ``ncv_agu_tlb``
+     - Micro-TLB
+   * - ``ncv_agu_miss``
+     - Miss slots, MMU requests and TLB fills
+   * - ``ncv_agu_chan``
+     - Channel register and header hand-off to the memory engines
+   * - ``ncv_agu_thermo``, ``ncv_agu_ffs``
+     - Thermometer code and find-first-set
 
 9.2 Load path
 -------------
@@ -558,9 +596,9 @@ translation, so a parked element keeps its place in element order.
 A load request takes a read ID from the pool of 48 in the cycle it is
 accepted and drives AR in that cycle. Only a request that the bus does not
 take at once waits in the AR register, so AR is combinational from the
-channel register, the load hold and the ID pool. This is a timing exception at
-the AXI port, taken because the load loop of section 9.7 has no cycle for a
-register there. R beats are written with check bits into the load buffer row
+channel register and the ID pool. The load hold reaches AR only through a
+register (section 9.5). This is a timing exception at the AXI port, taken
+because the load loop of section 9.7 has no cycle for a register there. R beats are written with check bits into the load buffer row
 named by their ID. The read-out drains the oldest load's destination beats in
 order and writes the VRF one beat per cycle.
 
@@ -611,13 +649,19 @@ destination beat. It has 32 entries, one per ROB entry, so a header never
 finds it full. Masks (512 bits each) sit in a side table of 8 entries that
 only masked loads use, so a ninth masked load in the table waits at its
 header. Strided loads and gathers are assembled one element per cycle from
-their single-beat rows by a gather stage in front of the merge.
+their single-beat rows by a gather stage in front of the merge. The stage
+walks up to one beat ahead of the read-out and places elements in two beat
+registers, one for even and one for odd beats. The elements of beat k + 1 are
+therefore taken while beat k leaves the extract stage and goes to the merge.
 
 A gather records each piece it receives on the channel in an element table
-(``ncv_mem_ldindex``). The table has one entry per element (512), holding the
-row and block offset of the element's first piece and the row of its second
-piece, in two tables of four fakeregfile_128x64 macros each, with a flag per
-piece in flip-flops.
+(``ncv_mem_ldindex``). The table has two banks with one entry per element
+(512) each, holding the row and block offset of the element's first piece and
+the rows of its second and third pieces, in three tables of eight
+fakeregfile_128x64 macros each, with a flag per piece in flip-flops. Only a
+segment of more than 32 bytes has a third piece. Gathers take the banks in turn, and
+the load table entry keeps the bank of its gather. A flush returns the next
+bank to the one the oldest flushed load saw at its header.
 Pieces of an unordered gather can arrive out of element order, and a shared
 piece names the row of the piece whose read it shares. The gather stage looks
 up the next element one cycle ahead and takes it once its pieces are
@@ -625,13 +669,13 @@ recorded and their rows are filled. An element that crosses into a second
 block whose row is not the next row of the ring takes a second cycle,
 because both rows may sit in one buffer bank. The stage frees the rows below
 the last row it has read, since a later element can only share that row.
-There is one element table, so the pieces of a gather wait on the channel
-while an older gather is still in the load table. Elements at or past the
+The pieces of a gather wait on the channel only while the gather two ahead of
+it, which holds the same bank, is still in the load table. Elements at or past the
 lowest fault keep the old destination as for the other forms. Because an
 active element waits for its own piece or its fault, every fault below an
 element is known by the time the element is taken.
 
-The following table lists the element table.
+The following table lists one entry of the element table.
 
 .. list-table:: Gather element table
    :header-rows: 1
@@ -646,10 +690,65 @@ The following table lists the element table.
    * - Second piece
      - 6
      - Load row of the next block
+   * - Third piece
+     - 6
+     - Load row of the block after that
    * - Recorded flags
-     - 2 per element
-     - Set as each piece is taken, cleared when the gather leaves the load
-       table or is flushed
+     - 3 per element
+     - Set as each piece is taken, cleared with the whole bank when its
+       gather leaves the load table or is flushed
+
+Segment loads of every form go through the gather stage, which walks
+segments and, inside each segment, its nf + 1 fields, one field element per
+cycle. A plain strided or indexed load is walked as a segment of one field,
+and a unit-stride segment load as a strided one whose stride is the segment
+size S = (nf + 1) << eew. Field f of segment i lies at byte f << eew of the
+segment, in the piece that byte falls in, and goes to register group
+vd + f * EMUL. The stage keeps two beat registers (even and odd) for each of
+up to eight fields, so the read-out takes beat k of every field, field after
+field, before beat k + 1 of any. The old destination reader follows the same
+order. Rows of a segment are passed once its last field is read, so a
+segment load never holds more rows than a plain load of the same pattern.
+An inactive segment is passed in one step, which waits until the row of its
+last piece is taken, because the walk must never pass a row that the address
+unit has not allocated.
+
+The walk derives the rows of a strided load from the header alone. A
+segment takes one row per block it touches, and the next segment shares its
+last row only when stride_small is set and it starts in that block. The
+address unit must therefore merge pieces of consecutive segments into one
+request only when stride_small is set, which is the case when the stride
+lies in [-64, 63] and segments do not overlap. A row count that disagrees with the address unit stops the
+simulation in the assertions ``a_walk_rows_taken`` and ``a_walk_rows_match``
+of ``ncv_mem_ldgather``.
+
+A load buffer error in any field faults its segment. The walk meets the
+segments in order and every field of a segment before the next one, so the
+lowest error is known before the first field beat holding that segment is
+taken, and every field keeps the old destination from that segment on. A
+fault-only-first segment load with a fault past segment 0 trims vl to the
+segment. Poisoned words are reported at the lowest poisoned segment, because
+field beats leave interleaved.
+
+The following table lists the order in which a segment load with nf = 2 and
+EMUL = 1 writes its six destination beats.
+
+.. list-table:: Segment load beat order
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Order
+     - Field
+     - Beat in field
+     - Register
+   * - 0, 1, 2
+     - 0, 1, 2
+     - 0
+     - vd, vd + 1, vd + 2 (lower half)
+   * - 3, 4, 5
+     - 0, 1, 2
+     - 1
+     - vd, vd + 1, vd + 2 (upper half)
 
 Reads outstanding are limited by the 48 read IDs and by the 64 rows, one per
 beat in flight. A stream of four-beat bursts therefore keeps at most 16 reads
@@ -663,6 +762,30 @@ the old value by policy. An R error faults the lowest active element with a
 byte in that row as a load access fault. A fault-only-first load with a fault
 past element 0 reports a trimmed vl instead. A poisoned word in a loaded
 element completes the load with cause 19 at that element.
+
+The load path is built from the following blocks.
+
+.. list-table:: Load path blocks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``ncv_mem_rdeng``
+     - Read ID allocation, AR, R beats into the load buffer, row states
+   * - ``ncv_mem_ldtable``
+     - Load table, mask side table, channel faults and rows per load,
+       element table bank owner
+   * - ``ncv_mem_readout``
+     - Read-out select, byte selection, row ring
+   * - ``ncv_mem_ldold``
+     - Old destination reads ahead of the read-out
+   * - ``ncv_mem_ldgather``
+     - Strided, gather and segment walk and beat assembly
+   * - ``ncv_mem_ldindex``
+     - Gather element table
+   * - ``ncv_mem_ldwb``
+     - Align, merge, write queue, status and buffer errors
 
 9.3 Store path
 --------------
@@ -688,43 +811,129 @@ The following table lists the store buffers.
        seven fakeregfile_32x46 columns so that a W beat reads its two source
        beats in one cycle
    * - Address queue
-     - 512 entries of 64 bits
-     - One translated entry per burst or strided block, in four
-       fakeregfile_128x64 macros. One entry stays spare.
+     - 512 entries of 78 bits
+     - One translated entry per burst, strided block or indexed piece, in
+       eight fakeregfile_128x64 macros. A store has at most one entry per
+       data byte, so the oldest store always fits. An entry is written in
+       the cycle after its request is taken.
    * - Drain job queue
      - 2 entries
      - Address queue entries of committed stores on their way to the write
        engine
    * - W job queue
      - 4 entries
-     - Bursts whose AW has been issued
+     - Bursts whose AW has been issued, each with a copy of its store's
+       record, write limit and data base, which stay fixed until the store's
+       last W beat
    * - W queue
      - 2 beats
      - Formed W beats
 
+The architecture sets the entry at 64 bits, which an indexed piece cannot
+fit. Its block takes 51 of the 56 physical address bits, and the piece must
+also name its segment (up to 511 at EEW 8), the segment's first byte in its
+block (5 bits) and, for a wider segment, which of its blocks it is. An EEW 8
+scatter alone has 512 x 32 such pairs of index and byte, so at least 65 bits
+are needed however they are packed. The other forms fit in 64 bits, but the
+queue has one entry layout. The entry is therefore 78 bits (block, burst
+length, first window beat and walk start), held in two columns of
+fakeregfile_128x64 macros.
+
+Requests always belong to the newest store header, so the header's record is
+also kept in a register of its own, and the request path does not go through
+the slot mux. Entries and data beats are appended in store order, so a flush
+keeps those below the first entry and first beat of the oldest flushed store,
+whose positions are recorded when its header and its first data beat arrive.
+The address queue and the walk start of its entries are in ncv_mem_staq.
+
 A store reports its status once its last request and its last data beat are
-in. A poisoned data word is found as the beat arrives. The lowest active
+in. Its write limit (vl, or the trapping element) is registered with the
+status, before the store can commit. A poisoned data word is found as the beat arrives. The lowest active
 element with a byte in a poisoned word completes the store with cause 19 at
 that element. Only the elements below it reach memory, as for an address
 fault, and an address fault at the same element is reported in its place.
 
 After the host commits the store, the drain reads its address queue entries
 one per cycle. The write engine sends an AW once the write ID pool grants an
-ID, then forms each W beat from the data buffer, shifting by the base offset
-and setting strobes for active elements below the fault. A double-bit error
-found in the data buffer sends that W beat with all strobes cleared and is
-logged in RAS. Poison is not counted again there, because the VRF read that
-produced it was counted.
+ID. A unit-stride store without fields forms each W beat from two data beats,
+shifting by the base offset and setting strobes for active elements below the
+fault. Every other form is walked one field element per cycle, and each field
+element is placed at its byte in the beat with its strobes set when its
+element (segment) is active and below the fault. A double-bit error found in
+the data buffer sends that W beat with all strobes cleared and is logged in
+RAS. Poison is not counted again there, because the VRF read that produced it
+was counted. A walked store counts each data word once, however many W beats
+read it.
+
+The data of a segment store arrives field after field, each field a group of
+EMUL registers, so field f of segment i is read from data beat
+(f << s) + ((i << eew) >> 5), where 2^s is the number of beats per field. A
+segment of nf + 1 fields of EEW bytes spans at most 64 bytes, so at most three
+blocks. The address queue entry of a walked request names where its walk
+starts, as the following table gives.
+
+.. list-table:: Walk start of an address queue entry
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Form
+     - Start
+   * - Strided, with or without fields
+     - Segment elem_first, which starts at walk_pos (base offset plus
+       element times stride, modulo 32) in its first block. A request that
+       starts with piece p starts 32 p bytes lower and at the first field
+       with a byte in its block.
+   * - Indexed, with or without fields
+     - As strided, with the segment start in its first block taken from the
+       request's offset. A piece holds exactly one segment's bytes.
+   * - Unit-stride segment
+     - The field element holding the burst's first byte, element
+       k = reg_offset >> eew of the byte run. Its segment k / (nf + 1) is
+       found as (k x R) >> 11 with R = ceil(2048 / (nf + 1)), exact for k
+       below 512, in the cycle the request is taken. Its field and start
+       follow from the segment's first byte in the write cycle.
+
+The walk of a strided job goes on to the next segment only when the header's
+stride_small is set and that segment starts in the same block, because only
+then does stride_low hold the stride. The address unit merges pieces of
+consecutive segments under the same rule (section 9.1), so a 64-byte segment
+at a stride of 64 bytes or more never shares a request with its neighbour,
+although it may share a block. A unit-stride segment burst walks its beats in turn and closes a W beat whenever the next
+field element starts in the next beat. An element that crosses a block is
+placed in two beats, the upper part from a negative start. A strided or
+indexed piece ends its job at the block end, and the next piece of the segment
+is its own request.
+
+A trap at segment i (address fault, poisoned index or poisoned data) leaves
+every field of the segments below i written and nothing from segment i on.
+Requests already queued past the trapping segment send their beats with no
+strobes.
 
 9.4 Write IDs and ordering
 --------------------------
 
 The write ID pool holds 16 IDs and up to 16 writes on the bus. Overlap is
-tested on byte strobes within the 128-byte region of a burst. A write that
-overlaps writes on exactly one ID is sent on that ID, so AXI same-ID ordering
-keeps overlapping writes in program and element order, which covers repeated
-addresses in ordered scatters. A write that overlaps writes on two IDs waits
-until one of them remains. A write that overlaps nothing takes a free ID.
+tested on byte strobes within the 128-byte region of a burst. A unit-stride
+burst is marked with its active bytes, an indexed piece with the bytes of its
+segment in the block, and every other walked request with its whole beats. A
+write that overlaps writes on exactly one ID is sent on that ID, so AXI
+same-ID ordering keeps overlapping writes in program and element order. A
+write that overlaps writes on two IDs waits until one of them remains. A
+write that overlaps nothing takes a free ID.
+
+An ordered scatter sends its pieces in element order, and the drain issues
+them in queue order, so two pieces of one store that meet at one address go
+out on one ID, the later after the earlier. The pool records a write in the
+cycle after its AW is issued, and the next job is checked in that cycle, so
+a piece issued directly behind an overlapping piece also sees it. An
+unordered scatter may send a piece parked on a TLB miss after higher pieces,
+so its repeated addresses are written in no guaranteed order, as the V
+specification allows.
+
+A B response is registered before it reaches the pool and the per-store
+tracking, so its ID and its store are released one cycle after the response.
+The tracking keeps one entry per write on the bus with its store and its
+place on the ID, and a store waits for B while any entry names it.
 
 9.5 Load hold
 -------------
@@ -736,6 +945,15 @@ response, or until the write times out, which releases the hold. Because the
 address unit starts an instruction only after the last request of the one
 before, an older store has all its requests in the table when a younger load
 request arrives.
+
+The comparison with the store ranges is kept off the AR port. While no store
+in the table has a range, a load request goes out without it. While one has, a
+load request is compared in its first cycle on the channel, and the result is
+registered and used in the next. A request waiting on the channel stays
+unchanged unless a flush comes, which restarts the check, and the table can
+only release ranges in that time. A load stream without stores in flight
+therefore keeps the loop of section 9.7, and a load behind a store in flight
+pays one cycle per request.
 
 9.6 Watchdog and quarantine
 ---------------------------
@@ -811,7 +1029,10 @@ The following table gives the measured stream figures.
      - ``make unit-mem``
    * - vlse64 at LMUL 8, 1024 elements at a 64-byte stride, memory engines
        alone
-     - 1596 cycles
+     - 1116 cycles
+     - ``make unit-mem``
+   * - vluxei64 at LMUL 8, 1024 elements over 1 MiB, memory engines alone
+     - 1116 cycles
      - ``make unit-mem``
    * - vle64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last VRF
        write

@@ -97,7 +97,9 @@ rtl/ncv_mem_ldindex.sv
 rtl/ncv_mem_ldgather.sv
 rtl/ncv_mem_ldwb.sv
 rtl/ncv_mem_ldold.sv
+rtl/ncv_mem_ldtable.sv
 rtl/ncv_mem_readout.sv
+rtl/ncv_mem_staq.sv
 rtl/ncv_mem_stq.sv
 rtl/ncv_mem_wr_track.sv
 rtl/ncv_mem_wreng.sv

@@ -85,6 +85,7 @@ module ncv_mem
   logic    ld_hdr_ready;
   logic    st_hdr_valid;
   logic    st_hdr_ready;
+  logic    ld_drop;
   logic    ld_req;
   logic    ld_req_ar;
   logic    ld_req_take;
@@ -92,12 +93,18 @@ module ncv_mem
   logic    st_req_ready;
   logic    ar_req_ready;
   logic    load_hold;
+  logic    range_live;
+  logic    range_live_q;
+  logic    hold_checked_q;
+  logic    hold_q;
+  logic    load_wait;
   logic    gather_hold;
 
   // Transfers of flushed instructions are taken and dropped
   assign xfer_rob = lsu_req_i.is_insn ? lsu_req_i.insn.rob_id : lsu_req_i.req.rob_id;
   assign xfer_drop = flush_hits(flush_i, xfer_rob);
-  assign ld_req = lsu_req_valid_i && !lsu_req_i.is_insn && !lsu_req_i.req.is_store && !xfer_drop;
+  assign ld_drop = flush_hits(flush_i, lsu_req_i.req.rob_id);
+  assign ld_req = lsu_req_valid_i && !lsu_req_i.is_insn && !lsu_req_i.req.is_store && !ld_drop;
   assign ld_req_ar = !lsu_req_i.req.skip && !lsu_req_i.req.fault && !lsu_req_i.req.shared;
 
   assign ld_hdr_valid = lsu_req_valid_i && lsu_req_i.is_insn && !lsu_req_i.insn.is_store && !xfer_drop;
@@ -112,11 +119,33 @@ module ncv_mem
     end else if (lsu_req_i.req.is_store) begin
       lsu_req_ready_o = st_req_ready;
     end else begin
-      lsu_req_ready_o = !gather_hold && (!ld_req_ar || (ar_req_ready && !load_hold));
+      lsu_req_ready_o = !gather_hold && (!ld_req_ar || (ar_req_ready && !load_wait));
     end
   end
 
   assign ld_req_take = ld_req && lsu_req_ready_o;
+
+  // Load hold check
+  // While a store range is live, a load request is compared with the store
+  // table in its first cycle and sent in the next on the registered result,
+  // which keeps the comparison off the AR port. Without a flush the waiting
+  // transfer stays unchanged, and the table can only release ranges while a
+  // load waits on the channel, so the stored result remains safe. The live
+  // flag may lag the table by one cycle, because a load header always
+  // separates a store request from the next load request.
+  assign load_wait   = range_live_q && !(hold_checked_q && !hold_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_live_q   <= 1'b0;
+      hold_checked_q <= 1'b0;
+      hold_q         <= 1'b0;
+    end else begin
+      range_live_q   <= range_live;
+      hold_checked_q <= ld_req && ld_req_ar && !ld_req_take && !flush_i.valid;
+      hold_q         <= load_hold;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Load path
@@ -140,7 +169,7 @@ module ncv_mem
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .axi_rst_ni   (axi_rst_ni),
-      .req_valid_i  (ld_req && ld_req_ar && !load_hold && !gather_hold),
+      .req_valid_i  (ld_req && ld_req_ar && !load_wait && !gather_hold),
       .req_ready_o  (ar_req_ready),
       .req_i        (lsu_req_i.req),
       .alloc_valid_i(row_alloc_valid_i),
@@ -250,6 +279,7 @@ module ncv_mem
       .load_block_i   (lsu_req_i.req.paddr[PaddrW-1:5]),
       .load_beats_m1_i(lsu_req_i.req.beats_m1),
       .load_hold_o    (load_hold),
+      .range_live_o   (range_live),
       .job_valid_o    (job_valid),
       .job_ready_i    (job_ready),
       .job_o          (job),
@@ -360,6 +390,11 @@ module ncv_mem
       flush_i, $past(store_beat_i.rob_id)
   ))
   else $error("store data withdrawn while stalled");
+
+  a_hold_needs_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ld_req && ld_req_ar && load_hold |-> range_live && range_live_q)
+  else $error("load held by a store range that the live flag missed");
 
   a_ar_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> 32'(ar_id) < NumReadIds)

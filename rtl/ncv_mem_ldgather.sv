@@ -1,6 +1,6 @@
 // ============================================================================
 // ncv_mem_ldgather.sv
-// Strided and gather load beat assembly
+// Strided, gather and segment load beat assembly
 // ============================================================================
 
 module ncv_mem_ldgather
@@ -15,6 +15,9 @@ module ncv_mem_ldgather
     input logic                     active_i,
     input logic                     restart_i,
     input logic                     indexed_i,
+    input logic                     unit_i,
+    input logic      [         2:0] nf_i,
+    input logic                     gather_bank_i,
     input eew_e                     eew_i,
     input vl_t                      vl_i,
     input elem_idx_t                vstart_i,
@@ -29,6 +32,7 @@ module ncv_mem_ldgather
     input logic                     fault_valid_i,
     input vl_t                      fault_elem_i,
     input logic      [BeatIdxW-1:0] k_i,
+    input logic      [         2:0] field_i,
     input logic                     take_i,
 
     input logic [LdRows-1:0] row_pend_i,
@@ -37,11 +41,12 @@ module ncv_mem_ldgather
 
     // Gather pieces taken from the channel
     input logic                   record_valid_i,
+    input logic                   record_bank_i,
     input elem_idx_t              record_elem_i,
-    input logic                   record_upper_i,
+    input logic      [       1:0] record_piece_i,
     input logic      [LdRowW-1:0] record_row_i,
     input logic      [       4:0] record_offset_i,
-    input logic                   record_clear_i,
+    input logic      [       1:0] record_clear_i,
 
     output logic                        buf_rd_en_o,
     output logic [LdRowW-1:0]           buf_rd_row_o,
@@ -53,102 +58,145 @@ module ncv_mem_ldgather
     output byte_mask_t       poison_o,
     output byte_mask_t       err_o,
     output logic       [6:0] passed_o,
+    output ld_fault_t        fault_o,
 
     output ras_event_t event_o
 );
+
+  localparam int unsigned MaxFields = 8;
 
   // ==========================================================================
   // Element walk
   // ==========================================================================
 
-  logic               started_q;
-  vl_t                elem_q;
-  logic  [       6:0] row_q;
-  logic  [       4:0] pos_q;
-  logic               second_q;
-  logic  [LdRowW-1:0] last_row_q;
-  vl_t                beat_end;
-  logic               in_beat;
-  logic               elem_on;
-  walk_t              step;
-  logic  [LdRowW-1:0] row0;
-  logic  [LdRowW-1:0] row1;
-  logic  [       4:0] pos;
-  logic               need0;
-  logic               need1;
-  logic               use0;
-  logic               use1;
-  logic               ready0;
-  logic               ready1;
-  logic               fire;
-  logic               advance;
-  logic               rows_ok;
-  logic               final_elem;
-  logic               g1_valid_q;
-  vl_t                elem_d;
+  logic                                 started_q;
+  vl_t                                  elem_q;
+  logic        [       2:0]             field_q;
+  logic        [       6:0]             row_q;
+  logic        [       4:0]             pos_q;
+  logic                                 second_q;
+  logic        [LdRowW-1:0]             last_row_q;
+  vl_t                                  beat_end;
+  vl_t                                  window_end;
+  logic                                 in_beat;
+  logic                                 in_window;
+  logic        [       5:0]             elem_byte;
+  logic                                 elem_on;
+  logic        [       6:0]             seg_bytes;
+  logic        [       3:0]             elem_bytes_n;
+  logic signed [       8:0]             stride;
+  logic                                 stride_small;
+  logic        [       4:0]             seg_start;
+  logic        [       6:0]             field_pos;
+  logic        [       1:0]             piece;
+  logic                                 spans;
+  logic        [       1:0]             last_piece;
+  logic signed [       8:0]             after;
+  logic                                 stay;
+  logic        [LdRowW-1:0]             row0;
+  logic        [LdRowW-1:0]             row1;
+  logic        [       4:0]             pos;
+  logic                                 need0;
+  logic                                 need1;
+  logic                                 use0;
+  logic                                 use1;
+  logic                                 ready0;
+  logic                                 ready1;
+  logic                                 fire;
+  logic                                 field_done;
+  logic                                 seg_done;
+  logic        [       6:0]             rows_need;
+  logic                                 rows_ok;
+  logic                                 final_elem;
+  logic                                 g1_valid_q;
+  vl_t                                  elem_d;
 
   // Gather element lookup
-  logic               idx_lower_valid;
-  logic               idx_upper_valid;
-  logic  [LdRowW-1:0] idx_lower_row;
-  logic  [       4:0] idx_offset;
-  logic  [LdRowW-1:0] idx_upper_row;
-  logic               idx_split;
-  logic               idx_two_step;
-  logic               idx_recorded;
-  logic  [LdRowW-1:0] idx_row;
-  logic  [LdRowW-1:0] idx_passed;
+  logic        [       2:0]             idx_valid;
+  logic        [       2:0][LdRowW-1:0] idx_rows;
+  logic        [       4:0]             idx_offset;
+  logic        [LdRowW-1:0]             idx_row_a;
+  logic        [LdRowW-1:0]             idx_row_b;
+  logic                                 idx_b_valid;
+  logic                                 idx_two_step;
+  logic                                 idx_recorded;
+  logic        [LdRowW-1:0]             idx_row;
+  logic        [LdRowW-1:0]             idx_passed;
 
   ncv_mem_ldindex u_index (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .record_valid_i (record_valid_i),
+      .record_bank_i  (record_bank_i),
       .record_elem_i  (record_elem_i),
-      .record_upper_i (record_upper_i),
+      .record_piece_i (record_piece_i),
       .record_row_i   (record_row_i),
       .record_offset_i(record_offset_i),
       .clear_i        (record_clear_i),
+      .lookup_bank_i  (gather_bank_i),
       .lookup_elem_i  (elem_idx_t'(elem_d)),
-      .lower_valid_o  (idx_lower_valid),
-      .upper_valid_o  (idx_upper_valid),
-      .lower_row_o    (idx_lower_row),
-      .offset_o       (idx_offset),
-      .upper_row_o    (idx_upper_row)
+      .valid_o        (idx_valid),
+      .row_o          (idx_rows),
+      .offset_o       (idx_offset)
   );
+
+  // Segment geometry. Every form walks segments of nf + 1 fields, a plain
+  // access being a segment of one field. A unit-stride segment access is
+  // walked as a stride of one segment.
+  assign elem_bytes_n = 4'd1 << eew_i;
+  assign seg_bytes = (7'(nf_i) + 7'd1) << eew_i;
+  assign stride = unit_i ? 9'($signed({2'b00, seg_bytes})) : 9'($signed(stride_low_i));
+  assign stride_small = unit_i || stride_small_i;
+
+  // Field element of this step and the piece it starts in
+  assign seg_start = indexed_i ? idx_offset : pos_q;
+  assign field_pos = 7'(seg_start) + 7'(7'(field_q) << eew_i);
+  assign piece = field_pos[6:5];
+  assign spans = 6'(field_pos[4:0]) + 6'(elem_bytes_n) > 6'd32;
+
+  // Step to the next segment. Every block change starts a new request, so
+  // it also takes a new load row.
+  assign last_piece = 2'((7'(seg_start) + seg_bytes - 7'd1) >> 5);
+  assign after = 9'($signed({4'd0, seg_start})) - 9'($signed({2'd0, last_piece, 5'd0})) + stride;
+  assign stay = stride_small && after >= 9'sd0 && after < 9'sd32;
 
   // An element that crosses into a block read into a row not next to its
   // first row takes a second step, because the two rows may sit in one
   // buffer bank.
-  assign idx_split = 6'(idx_offset) + (6'd1 << eew_i) > 6'd32;
-  assign idx_two_step = idx_split && idx_upper_row != idx_lower_row + LdRowW'(1);
-  assign idx_recorded = idx_lower_valid && (!idx_split || idx_upper_valid);
-  assign idx_row = (idx_split || second_q) ? idx_upper_row : idx_lower_row;
+  assign idx_row_a = idx_rows[piece];
+  assign idx_row_b = (piece == 2'd0) ? idx_rows[1] : idx_rows[2];
+  assign idx_b_valid = (piece == 2'd0) ? idx_valid[1] : (piece == 2'd1) && idx_valid[2];
+  assign idx_two_step = spans && idx_row_b != idx_row_a + LdRowW'(1);
+  assign idx_recorded = idx_valid[0] && piece != 2'd3 && idx_valid[piece] && (!spans || idx_b_valid);
+  assign idx_row = (spans || second_q) ? idx_row_b : idx_row_a;
   assign idx_passed = idx_row - last_row_q;
 
+  // The walk runs up to one beat ahead of the read-out, so elements of
+  // beat k+1 fire while beat k drains and is taken
   assign beat_end = (vl_t'({k_i, 5'd0}) + vl_t'(BeatBytes)) >> eew_i;
+  assign window_end = (vl_t'({k_i, 5'd0}) + vl_t'(2 * BeatBytes)) >> eew_i;
   assign in_beat = started_q && elem_q < vl_i && elem_q < beat_end;
+  assign in_window = started_q && elem_q < vl_i && elem_q < window_end;
+  assign elem_byte = 6'(elem_q << eew_i);
   assign elem_on    = (!masked_i || mask_i[elem_q[ElemW-1:0]])
                       && !(fault_valid_i && elem_q >= fault_elem_i);
-  assign step = walk_step(pos_q, 1'b0, eew_i, stride_low_i, stride_small_i);
 
   // Rows and buffer halves of this step
   always_comb begin
-    row0  = first_row_i + LdRowW'(row_q);
-    pos   = pos_q;
+    row0  = first_row_i + LdRowW'(row_q) + LdRowW'(piece);
+    pos   = field_pos[4:0];
     need0 = 1'b1;
-    need1 = step.split;
+    need1 = spans;
     use0  = 1'b1;
     use1  = 1'b1;
     if (indexed_i && second_q) begin
-      row0  = idx_upper_row - LdRowW'(1);
-      pos   = idx_offset;
+      row0  = idx_row_b - LdRowW'(1);
       need0 = 1'b0;
       need1 = 1'b1;
       use0  = 1'b0;
     end else if (indexed_i) begin
-      row0  = idx_lower_row;
-      pos   = idx_offset;
-      need1 = idx_split && !idx_two_step;
+      row0  = idx_row_a;
+      need1 = spans && !idx_two_step;
       use1  = !idx_two_step;
     end
     row1 = row0 + LdRowW'(1);
@@ -160,12 +208,18 @@ module ncv_mem_ldgather
   assign ready1 = row_fill_i[row1] || (!indexed_i && last_seen_i && !row_pend_i[row1]);
   // Rows past a fault are taken but never filled, so elements from the
   // fault on only wait for their rows to be taken. The walk never passes
-  // a row that is not taken, because passed rows go back to the ring.
-  assign rows_ok = indexed_i || 7'(rows_alloc_i - row_q) > 7'(step.split);
-  assign fire = active_i && in_beat && rows_ok
+  // a row that is not taken, because passed rows go back to the ring. An
+  // inactive segment is passed in one step, so it waits for the row of its
+  // last piece.
+  assign rows_need = elem_on ? 7'(piece) + 7'(spans) : 7'(last_piece);
+  assign rows_ok = indexed_i || 7'(rows_alloc_i - row_q) > rows_need;
+  assign fire = active_i && in_window && rows_ok
                 && (!elem_on || ((!indexed_i || idx_recorded)
                                  && (!need0 || ready0) && (!need1 || ready1)));
-  assign advance = fire && (!indexed_i || !elem_on || !idx_two_step || second_q);
+
+  // An inactive segment is passed in one step
+  assign field_done = fire && (!indexed_i || !elem_on || !idx_two_step || second_q);
+  assign seg_done = field_done && (field_q == nf_i || !elem_on);
   assign final_elem = elem_q + vl_t'(1) == vl_i;
 
   assign buf_rd_en_o = fire && elem_on;
@@ -175,17 +229,19 @@ module ncv_mem_ldgather
     elem_d = elem_q;
     if (!started_q) begin
       elem_d = vl_t'(vstart_i);
-    end else if (advance) begin
+    end else if (seg_done) begin
       elem_d = elem_q + vl_t'(1);
     end
   end
 
   // A gather passes the rows below the last one it read, which later
-  // elements may still share
+  // segments may still share. The other forms pass the rows of a segment
+  // once its last field is read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q  <= 1'b0;
       elem_q     <= '0;
+      field_q    <= '0;
       row_q      <= '0;
       pos_q      <= '0;
       second_q   <= 1'b0;
@@ -196,29 +252,34 @@ module ncv_mem_ldgather
     end else if (active_i && !started_q) begin
       started_q  <= 1'b1;
       elem_q     <= elem_d;
+      field_q    <= '0;
       row_q      <= '0;
-      pos_q      <= walk_pos(base_offset_i, vstart_i[4:0], stride_low_i[4:0]);
+      pos_q      <= walk_pos(base_offset_i, vstart_i[4:0], 5'(stride));
       second_q   <= 1'b0;
       last_row_q <= first_row_i;
-    end else if (fire && indexed_i) begin
+    end else if (fire) begin
       elem_q   <= elem_d;
-      second_q <= !advance;
-      if (elem_on) begin
+      second_q <= indexed_i && !field_done;
+      if (seg_done) begin
+        field_q <= '0;
+      end else if (field_done) begin
+        field_q <= field_q + 3'd1;
+      end
+      if (indexed_i && elem_on) begin
         row_q      <= row_q + 7'(idx_passed);
         last_row_q <= idx_row;
       end
-    end else if (fire) begin
-      // The last element closes its rows, so the count reaches every row
+      // The last segment closes its rows, so the count reaches every row
       // of the load
-      elem_q <= elem_d;
-      row_q  <= row_q + 7'(step.split) + 7'(final_elem || !step.stay);
-      pos_q  <= step.next;
+      if (!indexed_i && seg_done) begin
+        row_q <= row_q + 7'(last_piece) + 7'(final_elem || !stay);
+        pos_q <= pos_q + 5'(stride);
+      end
     end
   end
 
   // Row counts are kept modulo 128. A strided load can take more rows than
   // the ring holds, but never has more than 64 of them allocated at once.
-  assign ready_o  = started_q && !in_beat && !g1_valid_q;
   assign passed_o = row_q;
 
   // ==========================================================================
@@ -227,6 +288,9 @@ module ncv_mem_ldgather
 
   typedef struct packed {
     logic              on;
+    logic              odd;
+    logic [2:0]        field;
+    vl_t               elem;
     logic              use0;
     logic              use1;
     logic [4:0]        pos;
@@ -251,10 +315,13 @@ module ncv_mem_ldgather
     if (fire) begin
       g1_q <= '{
           on: elem_on,
+          odd: elem_byte[5],
+          field: field_q,
+          elem: elem_q,
           use0: use0,
           use1: use1,
           pos: pos,
-          dest: 5'(elem_q << eew_i),
+          dest: elem_byte[4:0],
           low_bank: row0[0],
           err0: need0 && row_err_i[row0],
           err1: need1 && row_err_i[row1],
@@ -262,6 +329,9 @@ module ncv_mem_ldgather
       };
     end
   end
+
+  // Beat k is complete once its last element has left the extract stage
+  assign ready_o = started_q && !in_beat && !(g1_valid_q && g1_q.odd == k_i[0]);
 
   logic [1:0][    BufW-1:0] code;
   logic [1:0][BeatBits-1:0] word_data;
@@ -292,17 +362,17 @@ module ncv_mem_ldgather
 
   // Element bytes from the row pair, placed at the element's own bytes of
   // the destination beat
-  logic       [ 2*BeatBits-1:0] pair_data;
-  logic       [2*BeatBytes-1:0] pair_poison;
-  logic       [2*BeatBytes-1:0] pair_err;
-  logic       [           63:0] elem_data;
-  logic       [            7:0] elem_poison;
-  logic       [            7:0] elem_err;
-  logic       [            7:0] elem_bytes;
-  logic       [            7:0] elem_write;
-  beat_t                        data_q;
-  byte_mask_t                   poison_q;
-  byte_mask_t                   err_q;
+  logic       [ 2*BeatBits-1:0]                pair_data;
+  logic       [2*BeatBytes-1:0]                pair_poison;
+  logic       [2*BeatBytes-1:0]                pair_err;
+  logic       [           63:0]                elem_data;
+  logic       [            7:0]                elem_poison;
+  logic       [            7:0]                elem_err;
+  logic       [            7:0]                elem_bytes;
+  logic       [            7:0]                elem_write;
+  beat_t      [            1:0][MaxFields-1:0] data_q;
+  byte_mask_t [            1:0][MaxFields-1:0] poison_q;
+  byte_mask_t [            1:0][MaxFields-1:0] err_q;
 
   always_comb begin
     pair_data = {word_data[1], word_data[0]};
@@ -320,25 +390,47 @@ module ncv_mem_ldgather
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take_i || restart_i) begin
-      data_q   <= '0;
-      poison_q <= '0;
-      err_q    <= '0;
-    end else if (g1_valid_q && g1_q.on) begin
-      for (int unsigned j = 0; j < 8; j++) begin
-        if (elem_write[j]) begin
-          data_q[8*(5'(g1_q.dest)+5'(j))+:8] <= elem_data[8*j+:8];
-          poison_q[5'(g1_q.dest)+5'(j)]      <= elem_poison[j];
-          err_q[5'(g1_q.dest)+5'(j)]         <= elem_err[j];
+  // Even and odd beats of every field
+  for (genvar b = 0; b < 2; b++) begin : gen_beat
+    for (genvar f = 0; f < MaxFields; f++) begin : gen_field
+      always_ff @(posedge clk_i) begin
+        if ((take_i && k_i[0] == 1'(b) && field_i == 3'(f)) || restart_i) begin
+          data_q[b][f]   <= '0;
+          poison_q[b][f] <= '0;
+          err_q[b][f]    <= '0;
+        end else if (g1_valid_q && g1_q.on && g1_q.odd == 1'(b) && g1_q.field == 3'(f)) begin
+          for (int unsigned j = 0; j < 8; j++) begin
+            if (elem_write[j]) begin
+              data_q[b][f][8*(5'(g1_q.dest)+5'(j))+:8] <= elem_data[8*j+:8];
+              poison_q[b][f][5'(g1_q.dest)+5'(j)]      <= elem_poison[j];
+              err_q[b][f][5'(g1_q.dest)+5'(j)]         <= elem_err[j];
+            end
+          end
         end
       end
     end
   end
 
-  assign data_o   = data_q;
-  assign poison_o = poison_q;
-  assign err_o    = err_q;
+  assign data_o   = data_q[k_i[0]][field_i];
+  assign poison_o = poison_q[k_i[0]][field_i];
+  assign err_o    = err_q[k_i[0]][field_i];
+
+  // A load buffer error in any field faults its segment. The walk meets
+  // every segment below it first, so the first error is the lowest, and it
+  // is known before the first field beat of its segment is taken.
+  ld_fault_t fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else if (restart_i) begin
+      fault_q <= '0;
+    end else if (g1_valid_q && g1_q.on && |(elem_err & elem_write) && !fault_q.valid) begin
+      fault_q <= '{valid: 1'b1, cause: CauseLoadAccess, elem: g1_q.elem};
+    end
+  end
+
+  assign fault_o = fault_q;
 
   // ==========================================================================
   // Load buffer errors
@@ -416,6 +508,26 @@ module ncv_mem_ldgather
   a_take_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> ready_o)
   else $error("strided beat taken before it was assembled");
+
+  a_walk_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g1_valid_q && g1_q.on && !restart_i |-> !(take_i && g1_q.odd == k_i[0]))
+  else $error("element written into the beat being taken");
+
+  a_walk_within_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q && !indexed_i |-> 7'(rows_alloc_i - row_q) <= 7'(LdRows))
+  else $error("strided walk passed a row that is not taken");
+
+  a_walk_rows_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_i && started_q && !indexed_i && in_window && last_seen_i |-> rows_ok)
+  else $error("strided walk waits for a row after the last request of its load");
+
+  a_walk_rows_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q && !indexed_i && elem_q >= vl_i && last_seen_i |-> row_q == rows_alloc_i)
+  else $error("strided walk and address unit disagree on the rows of a load");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -24,6 +24,8 @@ module ncv_mem_ldold
     input  rob_id_t                rob_id_i,
     input  logic                   vd_read_i,
     input  logic    [         3:0] nregs_i,
+    input  logic    [         2:0] nf_i,
+    input  logic    [         1:0] reg_shift_i,
     input  preg_t   [MaxGroup-1:0] vd_old_preg_i,
 
     // VRF read port
@@ -49,6 +51,9 @@ module ncv_mem_ldold
 
   rel_t                           old_rel_q;
   logic      [      BeatIdxW-1:0] old_k_q;
+  logic      [      BeatIdxW-1:0] old_ek_q;
+  logic      [               2:0] old_field_q;
+  logic                           old_field_last;
   rd_tag_t   [VrfReadLatency-1:0] old_pipe_q;
   old_beat_t [      OldDepth-1:0] old_q;
   logic      [       OldPtrW-1:0] old_rd_q;
@@ -75,8 +80,11 @@ module ncv_mem_ldold
 
   assign rd_valid_o    = old_active && vd_read_i
                          && (old_count_q + old_inflight < (OldPtrW + 1)'(OldDepth));
-  assign rd_req_o.preg = vd_old_preg_i[old_k_q[BeatIdxW-1:1]];
-  assign rd_req_o.beat = old_k_q[0];
+  // Beats go in the read-out order, field by field within each beat of
+  // a segment load
+  assign old_field_last = old_field_q == nf_i;
+  assign rd_req_o.preg = vd_old_preg_i[3'(old_field_q<<reg_shift_i)+3'(old_ek_q[BeatIdxW-1:1])];
+  assign rd_req_o.beat = old_ek_q[0];
   assign old_fire = rd_valid_o && rd_gnt_i;
 
   // Reader position, relative to the table head. A load without an old
@@ -87,41 +95,49 @@ module ncv_mem_ldold
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      old_rel_q <= '0;
-      old_k_q   <= '0;
+      old_rel_q   <= '0;
+      old_k_q     <= '0;
+      old_ek_q    <= '0;
+      old_field_q <= '0;
     end else begin
       if (load_flush_i && old_rel_q >= flush_rel_i) begin
-        old_rel_q <= flush_rel_i - rel_t'(head_pop_i);
-        old_k_q   <= '0;
+        old_rel_q   <= flush_rel_i - rel_t'(head_pop_i);
+        old_k_q     <= '0;
+        old_ek_q    <= '0;
+        old_field_q <= '0;
       end else if (head_pop_i && old_rel_q == '0) begin
-        old_k_q <= '0;
+        old_k_q     <= '0;
+        old_ek_q    <= '0;
+        old_field_q <= '0;
       end else if (old_skip || (old_fire && old_last)) begin
-        old_rel_q <= old_rel_q + rel_t'(1) - rel_step;
-        old_k_q   <= '0;
+        old_rel_q   <= old_rel_q + rel_t'(1) - rel_step;
+        old_k_q     <= '0;
+        old_ek_q    <= '0;
+        old_field_q <= '0;
       end else begin
         old_rel_q <= old_rel_q - rel_step;
         if (old_fire) begin
-          old_k_q <= old_k_q + BeatIdxW'(1);
+          old_k_q     <= old_k_q + BeatIdxW'(1);
+          old_ek_q    <= old_ek_q + BeatIdxW'(old_field_last);
+          old_field_q <= old_field_last ? 3'd0 : old_field_q + 3'd1;
         end
       end
     end
   end
 
+  // A flush clears each read as it moves one stage on. The tag of an idle
+  // stage is stale, so the test must use the read that moves, never the
+  // one it replaces.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       old_pipe_q <= '0;
     end else begin
-      old_pipe_q[0] <= '{valid: old_fire, rob_id: rob_id_i};
+      old_pipe_q[0] <= '{valid: old_fire && !flush_hits(flush_i, rob_id_i), rob_id: rob_id_i};
       for (int i = 1; i < VrfReadLatency; i++) begin
-        old_pipe_q[i] <= old_pipe_q[i-1];
-      end
-      for (int i = 0; i < VrfReadLatency; i++) begin
-        if (flush_hits(flush_i, old_pipe_q[i].rob_id)) begin
-          old_pipe_q[i].valid <= 1'b0;
-        end
-      end
-      if (flush_hits(flush_i, rob_id_i)) begin
-        old_pipe_q[0].valid <= 1'b0;
+        old_pipe_q[i] <= '{
+            valid: old_pipe_q[i-1].valid && !flush_hits(flush_i, old_pipe_q[i-1].rob_id),
+            rob_id: old_pipe_q[i-1].rob_id
+        };
       end
     end
   end

@@ -137,7 +137,7 @@ module ncv_mem_ldwb
     poison_elem  = '0;
     for (int x = BeatBytes - 1; x >= 0; x--) begin
       if (poison_hit[x]) begin
-        poison_elem = byte_elem(s1_q.k, s1_q.eew, x);
+        poison_elem = byte_elem(s1_q.ek, s1_q.eew, x);
       end
     end
   end
@@ -151,8 +151,10 @@ module ncv_mem_ldwb
   status_t   s1_status;
 
   always_comb begin
+    // Segment fields leave interleaved, so a later beat can hold a lower
+    // poisoned element
     hw_d = s1_q.first ? '0 : hw_q;
-    if (poison_found && !hw_d.valid) begin
+    if (poison_found && (!hw_d.valid || poison_elem < hw_d.elem)) begin
       hw_d = '{valid: 1'b1, cause: CauseHwError, elem: poison_elem};
     end
 
@@ -198,7 +200,7 @@ module ncv_mem_ldwb
   always_comb begin
     s1_out           = '0;
     s1_out.wr.preg   = s1_q.preg;
-    s1_out.wr.beat   = s1_q.k[0];
+    s1_out.wr.beat   = s1_q.ek[0];
     s1_out.wr.data   = merged;
     s1_out.wr.poison = lane_poison;
     s1_out.wr.rob_id = s1_q.rob_id;

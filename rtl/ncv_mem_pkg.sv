@@ -98,30 +98,6 @@ package ncv_mem_pkg;
   // Strided element walk
   // --------------------------------------------------------------------------
 
-  // One step of a strided access from an element whose start lies at byte
-  // pos of its block (upper set when only its upper piece is left). split
-  // marks an element that runs into the next block, and stay marks a next
-  // element that starts in the block the current one ends in. Every block
-  // change starts a new request, so it also takes a new load row.
-  typedef struct packed {
-    logic       split;
-    logic       stay;
-    logic [4:0] next;
-  } walk_t;
-
-  function automatic walk_t walk_step(logic [4:0] pos, logic upper, eew_e eew,
-                                      logic [6:0] stride_low, logic stride_small);
-    walk_t             step;
-    logic signed [7:0] start;
-    logic signed [7:0] after;
-    step.split = !upper && ((6'(pos) + (6'd1 << eew)) > 6'd32);
-    start      = (upper || step.split) ? $signed({3'd0, pos}) - 8'sd32 : $signed({3'd0, pos});
-    after      = start + 8'(signed'(stride_low));
-    step.stay  = stride_small && after >= 8'sd0 && after < 8'sd32;
-    step.next  = pos + stride_low[4:0];
-    return step;
-  endfunction
-
   // Start of element e within its block, from the base offset and the low
   // stride bits
   function automatic logic [4:0] walk_pos(logic [4:0] base_offset, logic [4:0] elem_low,
@@ -141,6 +117,41 @@ package ncv_mem_pkg;
     vl_t        elem;
   } ld_fault_t;
 
+  // Loads in the load table, or a position relative to its head
+  typedef logic [LdSlotW:0] ld_count_t;
+
+  // One load table entry. A segment load (nf above zero, not whole
+  // register) fills field f into registers f << reg_shift on. gather_bank
+  // is the element table bank of an indexed load.
+  typedef struct packed {
+    rob_id_t                              rob_id;
+    unit_kind_e                           kind;
+    eew_e                                 eew;
+    vl_t                                  vl;
+    elem_idx_t                            vstart;
+    logic                                 masked;
+    logic                                 vta;
+    logic                                 vma;
+    logic                                 vd_read;
+    logic [3:0]                           nregs;
+    preg_t [MaxGroup-1:0]                 vd_preg;
+    preg_t [MaxGroup-1:0]                 vd_old_preg;
+    logic [4:0]                           base_offset;
+    logic [$clog2(NcvCfg.load_beats)-1:0] first_row;
+    logic [5:0]                           first_beat;
+    logic [6:0]                           row_count;
+    logic                                 strided;
+    logic                                 indexed;
+    logic                                 segment;
+    logic                                 unit_segment;
+    logic [2:0]                           nf;
+    logic [1:0]                           reg_shift;
+    logic                                 gather_bank;
+    logic [6:0]                           stride_low;
+    logic                                 stride_small;
+    logic [MaskSlotW:0]                   mask_ptr;
+  } ld_info_t;
+
   typedef struct packed {
     beat_t      data;
     lane_mask_t poison;
@@ -148,12 +159,15 @@ package ncv_mem_pkg;
   } old_beat_t;
 
   // One destination beat on its way from the read-out select to the merge.
-  // A strided beat arrives assembled in data and data_poison.
+  // A strided beat arrives assembled in data and data_poison. k counts the
+  // beats of the load, and ek is the beat within its field, which differs
+  // for segment loads.
   typedef struct packed {
     rob_id_t                              rob_id;
     logic                                 last;
     logic                                 first;
     logic [BeatIdxW-1:0]                  k;
+    logic [BeatIdxW-1:0]                  ek;
     eew_e                                 eew;
     preg_t                                preg;
     logic [4:0]                           base_offset;
@@ -177,6 +191,18 @@ package ncv_mem_pkg;
   // Store side records
   // --------------------------------------------------------------------------
 
+  // How the write engine forms the W beats of a store. A plain unit-stride
+  // store shifts whole data beats. Every other form is walked one field
+  // element per cycle.
+  typedef enum logic [1:0] {
+    StUnit,
+    StStrided,
+    StIndexed,
+    StSegUnit
+  } st_walk_e;
+
+  // Segment forms hold field f of the data in beats f << field_shift on.
+  // Other forms have one field.
   typedef struct packed {
     rob_id_t            rob_id;
     eew_e               eew;
@@ -185,23 +211,56 @@ package ncv_mem_pkg;
     logic               masked;
     logic [3:0]         nregs;
     logic [4:0]         base_offset;
-    logic               strided;
+    st_walk_e           walk;
+    logic [2:0]         nf;
+    logic [1:0]         field_shift;
     logic [6:0]         stride_low;
     logic               stride_small;
     logic [MaskSlotW:0] mask_ptr;
   } st_info_t;
 
+  // Where a walked job starts: segment (or element) elem, its field field,
+  // and start, the byte of the segment's start relative to byte 0 of the
+  // job's first beat (negative for a later piece of the segment)
+  typedef struct packed {
+    elem_idx_t         elem;
+    logic [2:0]        field;
+    logic signed [7:0] start;
+  } st_walk_t;
+
+  // Address queue entry of one store burst. Unit-stride entries keep the
+  // burst length and first window beat, walked ones where their walk starts.
+  typedef struct packed {
+    logic [BlockW-1:0] block;
+    logic [1:0]        beats_m1;
+    logic [4:0]        vbeat;
+    st_walk_t          walk;
+  } st_aq_entry_t;
+
   // One AW burst of a committed store. vbeat is the burst's first beat in
-  // the aligned virtual window. Strided bursts are one beat and name their
-  // first element piece instead.
+  // the aligned virtual window. Walked forms name their first field element
+  // in walk.
   typedef struct packed {
     logic [StSlotW-1:0] slot;
     logic [BlockW-1:0]  block;
     logic [1:0]         beats_m1;
     logic [4:0]         vbeat;
-    elem_idx_t          elem_first;
-    logic               upper;
+    st_walk_t           walk;
     logic               last;
   } st_job_t;
+
+  // First field of a segment with a byte at or past byte 0 of a block, for
+  // a segment starting at start relative to that block
+  function automatic logic [2:0] first_field(logic signed [7:0] start, eew_e eew);
+    logic [7:0] span;
+    span = 8'(-start);
+    return (start < 0) ? 3'(span >> eew) : 3'd0;
+  endfunction
+
+  // Segment index of a data byte k below 512 as (k * recip) >> 11, exact for
+  // one to eight fields
+  localparam logic [7:0][11:0] SegRecip = {
+    12'd256, 12'd293, 12'd342, 12'd410, 12'd512, 12'd683, 12'd1024, 12'd2048
+  };
 
 endpackage

@@ -108,22 +108,23 @@ module ncv_mem_rd_ids
   end
 
   // Lowest live expiry first
+  // The pick tests every lower ID at once and selects with AND-OR, because
+  // a borrow chain or a priority mux over 48 IDs is too slow behind the
+  // flush compare.
   logic [NumIds-1:0] live_expired;
   logic [NumIds-1:0] expire_pick;
 
   always_comb begin
     live_expired    = expired & busy_q & ~killed;
-    expire_pick     = live_expired & ~(live_expired - NumIds'(1));
     expire_valid_o  = |live_expired;
     expire_id_o     = '0;
     expire_row_o    = '0;
     expire_rob_id_o = '0;
     for (int i = 0; i < NumIds; i++) begin
-      if (expire_pick[i]) begin
-        expire_id_o     = IdW'(i);
-        expire_row_o    = row_q[i];
-        expire_rob_id_o = rob_id_q[i];
-      end
+      expire_pick[i]  = live_expired[i] && !(|(live_expired & NumIds'((64'(1) << i) - 64'(1))));
+      expire_id_o     = expire_id_o | (expire_pick[i] ? IdW'(i) : '0);
+      expire_row_o    = expire_row_o | (expire_pick[i] ? row_q[i] : '0);
+      expire_rob_id_o = expire_rob_id_o | (expire_pick[i] ? rob_id_q[i] : '0);
     end
   end
 
@@ -254,6 +255,11 @@ module ncv_mem_rd_ids
     ))
     else $error("read ID %0d in more than one state", i);
   end
+
+  a_expire_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      expire_pick == (live_expired & ~(live_expired - NumIds'(1))))
+  else $error("read expiry pick is not the lowest live expiry");
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> alloc_ready_o)

@@ -132,7 +132,7 @@ module ncv_mem_rdeng
 
   assign req_ready_o = (!ar_valid_q || ar_ready_i) && alloc_ready;
   assign accept      = req_valid_i && req_ready_o;
-  assign ar_direct   = !ar_valid_q && accept;
+  assign ar_direct   = !ar_valid_q && req_valid_i && alloc_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

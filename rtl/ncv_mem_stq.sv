@@ -39,6 +39,7 @@ module ncv_mem_stq
     input  logic [BlockW-1:0] load_block_i,
     input  logic [       1:0] load_beats_m1_i,
     output logic              load_hold_o,
+    output logic              range_live_o,
 
     // Drain towards the write engine
     output logic    job_valid_o,
@@ -73,44 +74,36 @@ module ncv_mem_stq
     vl_t        elem;
   } fault_t;
 
-  // Unit-stride entries keep the burst length and first window beat in
-  // detail, strided ones their first element piece
-  localparam int unsigned DetailW = 64 - BlockW;
-
-  typedef struct packed {
-    logic [BlockW-1:0]  block;
-    logic [DetailW-1:0] detail;
-  } aq_entry_t;
-
   // ==========================================================================
   // Slot ring
   // ==========================================================================
 
   // Counts relative to the head, each a prefix in program order:
   // headers, data started, status sent, committed, drain read, data freed.
-  slot_t                                  head_q;
-  slot_cnt_t                              hdr_n_q;
-  slot_cnt_t                              data_n_q;
-  slot_cnt_t                              stat_n_q;
-  slot_cnt_t                              commit_n_q;
-  slot_cnt_t                              drain_n_q;
-  slot_cnt_t                              free_n_q;
+  slot_t                                 head_q;
+  slot_cnt_t                             hdr_n_q;
+  slot_cnt_t                             data_n_q;
+  slot_cnt_t                             stat_n_q;
+  slot_cnt_t                             commit_n_q;
+  slot_cnt_t                             drain_n_q;
+  slot_cnt_t                             free_n_q;
 
-  st_info_t  [  StSlots-1:0]              info_q;
-  logic      [MaskSlots-1:0][   Vlen-1:0] mask_q;
-  mask_ptr_t                              mask_head_q;
-  mask_ptr_t                              mask_tail_q;
-  logic      [  StSlots-1:0]              last_seen_q;
-  fault_t    [  StSlots-1:0]              fault_q;
-  fault_t    [  StSlots-1:0]              poison_q;
-  aq_cnt_t   [  StSlots-1:0]              aq_count_q;
-  logic      [  StSlots-1:0]              range_q;
-  logic      [  StSlots-1:0][ BlockW-1:0] lo_q;
-  logic      [  StSlots-1:0][ BlockW-1:0] hi_q;
-  logic      [  StSlots-1:0][StBeatW-1:0] data_base_q;
-  logic      [  StSlots-1:0][        4:0] data_cnt_q;
-  logic      [  StSlots-1:0]              data_done_q;
-  rob_id_t   [  StSlots-1:0]              data_rob_q;
+  st_info_t  [  StSlots-1:0]             info_q;
+  logic      [MaskSlots-1:0][  Vlen-1:0] mask_q;
+  mask_ptr_t                             mask_head_q;
+  mask_ptr_t                             mask_tail_q;
+  logic      [  StSlots-1:0]             last_seen_q;
+  fault_t    [  StSlots-1:0]             fault_q;
+  fault_t    [  StSlots-1:0]             poison_q;
+  aq_cnt_t   [  StSlots-1:0]             aq_count_q;
+  logic      [  StSlots-1:0]             range_q;
+  logic      [  StSlots-1:0][BlockW-1:0] lo_q;
+  logic      [  StSlots-1:0][BlockW-1:0] hi_q;
+  data_cnt_t [  StSlots-1:0]             data_base_q;
+  aq_cnt_t   [  StSlots-1:0]             aq_start_q;
+  logic      [  StSlots-1:0][       4:0] data_cnt_q;
+  logic      [  StSlots-1:0]             data_done_q;
+  rob_id_t   [  StSlots-1:0]             data_rob_q;
 
   // Relative counts reach StSlots, whose top bit drops in the slot index
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,60 +119,116 @@ module ncv_mem_stq
   slot_cnt_t flush_rel;
   slot_cnt_t commit_bound;
   logic      st_flush;
+  logic      flush_data;
 
   // The ROB broadcasts a trapping commit and its flush in one cycle, so the
   // store committed in the flush cycle is kept
   assign commit_bound = commit_n_q + slot_cnt_t'(commit_i.valid && commit_i.is_store);
 
+  // Loops over every slot run on the physical slot, so that head_q feeds
+  // only these subtractors and the two rotations below
+  slot_cnt_t [StSlots-1:0] slot_rel;
+  logic      [StSlots-1:0] hdr_hit;
+  logic      [StSlots-1:0] data_hit;
+  logic      [StSlots-1:0] hdr_hit_rel;
+  logic      [StSlots-1:0] data_hit_rel;
+  logic      [StSlots-1:0] flush_hit_rel;
+
   always_comb begin
+    for (int s = 0; s < StSlots; s++) begin
+      slot_rel[s] = slot_cnt_t'(slot_t'(s) - head_q);
+      hdr_hit[s]  = flush_hits(flush_i, info_q[s].rob_id);
+      data_hit[s] = flush_hits(flush_i, data_rob_q[s]);
+    end
+    hdr_hit_rel  = StSlots'({hdr_hit, hdr_hit} >> head_q);
+    data_hit_rel = StSlots'({data_hit, data_hit} >> head_q);
+
+    // flush_data (the flush reaches a store with data) is taken from the
+    // hits directly rather than from flush_rel, to keep it off the encoder
+    flush_data   = 1'b0;
+    for (int i = 0; i < StSlots; i++) begin
+      flush_hit_rel[i] = slot_cnt_t'(i) >= commit_bound
+                         && ((slot_cnt_t'(i) < hdr_n_q && hdr_hit_rel[i])
+                             || (slot_cnt_t'(i) < data_n_q && data_hit_rel[i]));
+      if (flush_hit_rel[i] && slot_cnt_t'(i) < data_n_q) begin
+        flush_data = 1'b1;
+      end
+    end
+    st_flush  = |flush_hit_rel;
+
     flush_rel = slot_cnt_t'(StSlots + 1);
     for (int i = StSlots - 1; i >= 0; i--) begin
-      if (slot_cnt_t'(i) >= commit_bound && ((slot_cnt_t'(i) < hdr_n_q && flush_hits(
-              flush_i, info_q[slot_at(slot_cnt_t'(i))].rob_id
-          )) || (slot_cnt_t'(i) < data_n_q && flush_hits(
-              flush_i, data_rob_q[slot_at(slot_cnt_t'(i))]
-          )))) begin
+      if (flush_hit_rel[i]) begin
         flush_rel = slot_cnt_t'(i);
       end
     end
-    st_flush = flush_rel <= slot_cnt_t'(StSlots);
   end
 
   // ==========================================================================
   // Channel
   // ==========================================================================
 
-  aq_cnt_t              aq_used_q;
-  logic    [   AqW-1:0] aq_head_q;
-  logic    [   AqW-1:0] aq_tail;
-  logic                 hdr_take;
-  logic                 req_take;
-  logic                 req_entry;
-  slot_t                cur_slot;
-  logic    [BlockW-1:0] req_block;
-  logic    [BlockW-1:0] req_end;
-  logic    [       4:0] req_vbeat;
+  aq_cnt_t               aq_used_q;
+  aq_cnt_t               aq_head_q;
+  aq_cnt_t               aq_tail;
+  logic                  hdr_take;
+  logic                  req_take;
+  logic                  req_entry;
+  slot_t                 cur_slot;
+  logic     [BlockW-1:0] req_block;
+  logic     [BlockW-1:0] req_end;
 
-  // One address queue entry is kept spare, so a full queue and an empty one
-  // never share a pointer difference.
-  assign aq_tail = aq_head_q + AqW'(aq_used_q);
+  // Requests always belong to the newest header, so its record is also kept
+  // in a register of its own, off the slot mux. The segment reciprocal of
+  // a unit-stride segment store is looked up here as well.
+  st_info_t              cur_info_q;
+  logic     [      11:0] cur_recip_q;
+
+  // The queue holds every entry of one store (at most one per data byte),
+  // so the oldest store always fits and drains
+  assign aq_tail = aq_head_q + aq_used_q;
   assign hdr_ready_o = hdr_n_q != slot_cnt_t'(StSlots)
                        && (!hdr_i.masked || mask_tail_q - mask_head_q != mask_ptr_t'(MaskSlots));
   assign req_entry = !req_i.skip && !req_i.fault;
-  assign req_ready_o = !req_entry || aq_used_q < aq_cnt_t'(AqDepth - 1);
+  assign req_ready_o = !req_entry || aq_used_q < aq_cnt_t'(AqDepth);
   assign hdr_take = hdr_valid_i && hdr_ready_o;
   assign req_take = req_valid_i && req_ready_o;
   assign cur_slot = slot_at(hdr_n_q - slot_cnt_t'(1));
   assign req_block = req_i.paddr[PaddrW-1:5];
   assign req_end = req_block + BlockW'(req_i.beats_m1) + BlockW'(1);
-  assign req_vbeat = 5'((req_i.reg_offset + RegOffsetW'(info_q[cur_slot].base_offset)) >>> 5);
 
-  always_ff @(posedge clk_i) begin
-    if (hdr_take) begin
-      info_q[slot_at(
-          hdr_n_q
-      )] <=
-      '{
+  // --------------------------------------------------------------------------
+  // Header
+  // --------------------------------------------------------------------------
+
+  // A segment form with EMUL of k registers per field holds nf + 1 fields
+  // of 2k beats each in nregs = k (nf + 1) registers
+  logic           hdr_segment;
+  st_walk_e       hdr_walk;
+  logic     [1:0] hdr_field_shift;
+  logic     [4:0] hdr_fields;
+
+  assign hdr_segment = hdr_i.nf != '0 && hdr_i.kind != UnitWhole;
+  assign hdr_fields  = 5'(hdr_i.nf) + 5'd1;
+
+  always_comb begin
+    unique case (hdr_i.mop)
+      MopStrided:             hdr_walk = StStrided;
+      MopIdxUnord, MopIdxOrd: hdr_walk = StIndexed;
+      default:                hdr_walk = hdr_segment ? StSegUnit : StUnit;
+    endcase
+    if (7'(hdr_i.nregs) >= {hdr_fields, 2'd0}) begin
+      hdr_field_shift = 2'd3;
+    end else if (7'(hdr_i.nregs) >= {1'b0, hdr_fields, 1'b0}) begin
+      hdr_field_shift = 2'd2;
+    end else begin
+      hdr_field_shift = 2'd1;
+    end
+  end
+
+  st_info_t hdr_info;
+
+  assign hdr_info = '{
           rob_id: hdr_i.rob_id,
           eew: hdr_i.eew,
           vl: hdr_i.vl,
@@ -187,11 +236,20 @@ module ncv_mem_stq
           masked: hdr_i.masked,
           nregs: hdr_i.nregs,
           base_offset: hdr_i.base_offset,
-          strided: hdr_i.mop == MopStrided,
+          walk: hdr_walk,
+          nf: hdr_segment ? hdr_i.nf : 3'd0,
+          field_shift: hdr_field_shift,
           stride_low: hdr_i.stride_low,
           stride_small: hdr_i.stride_small,
           mask_ptr: mask_tail_q
       };
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_take) begin
+      info_q[slot_at(hdr_n_q)]     <= hdr_info;
+      aq_start_q[slot_at(hdr_n_q)] <= aq_tail;
+      cur_info_q                   <= hdr_info;
+      cur_recip_q                  <= SegRecip[hdr_info.nf];
     end
     if (hdr_take && hdr_i.masked) begin
       mask_q[mask_tail_q[MaskSlotW-1:0]] <= hdr_i.mask;
@@ -239,46 +297,35 @@ module ncv_mem_stq
   // Address queue
   // ==========================================================================
 
-  aq_entry_t aq_wr;
-  aq_entry_t aq_rd;
-  logic      aq_rd_en;
+  st_aq_entry_t aq_rd;
+  logic         aq_rd_en;
 
-  always_comb begin
-    aq_wr.block = req_block;
-    aq_wr.detail = info_q[cur_slot].strided ? DetailW'({req_i.upper, req_i.elem_first})
-                                            : {req_i.beats_m1, req_vbeat, (DetailW - 7)'(0)};
-  end
-
-  logic [63:0] aq_rd_raw;
-
-  ncv_ram_1r1w #(
-      .Depth(AqDepth),
-      .Width(64)
-  ) u_aq (
+  ncv_mem_staq u_aq (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_i     (req_take && req_entry),
+      .req_i    (req_i),
+      .info_i   (cur_info_q),
+      .recip_i  (cur_recip_q),
+      .wr_addr_i(AqW'(aq_tail)),
       .rd_en_i  (aq_rd_en),
-      .rd_addr_i(aq_head_q),
-      .rd_data_o(aq_rd_raw),
-      .wr_en_i  (req_take && req_entry),
-      .wr_addr_i(aq_tail),
-      .wr_data_i(64'(aq_wr))
+      .rd_addr_i(AqW'(aq_head_q)),
+      .rd_o     (aq_rd)
   );
-
-  assign aq_rd = aq_entry_t'(aq_rd_raw);
 
   // ==========================================================================
   // Store data
   // ==========================================================================
 
-  logic      [StBeatW-1:0] data_head_q;
-  data_cnt_t               data_used_q;
-  logic      [StBeatW-1:0] data_tail;
-  logic                    beat_drop;
-  logic                    beat_take;
-  logic                    beat_store;
-  slot_t                   data_slot;
+  data_cnt_t data_head_q;
+  data_cnt_t data_used_q;
+  data_cnt_t data_tail;
+  logic      beat_drop;
+  logic      beat_take;
+  logic      beat_store;
+  slot_t     data_slot;
 
-  assign data_tail = data_head_q + StBeatW'(data_used_q);
+  assign data_tail = data_head_q + data_used_q;
   assign beat_drop = flush_hits(flush_i, beat_i.rob_id);
   assign data_slot = (beat_i.beat == '0) ? slot_at(data_n_q) : slot_at(data_n_q - slot_cnt_t'(1));
 
@@ -300,9 +347,19 @@ module ncv_mem_stq
 
   assign data_info = info_q[data_slot];
 
+  // Beat of a segment store counted from the start of its field
+  logic [BeatIdxW-1:0] field_beat;
+
+  always_comb begin
+    field_beat = beat_i.beat;
+    if (data_info.nf != '0) begin
+      field_beat = beat_i.beat & BeatIdxW'((1 << data_info.field_shift) - 1);
+    end
+  end
+
   always_comb begin
     data_active = beat_active(
-      beat_i.beat,
+      field_beat,
       data_info.eew,
       vl_t'(data_info.vstart),
       data_info.vl,
@@ -315,7 +372,7 @@ module ncv_mem_stq
     poison_elem = '0;
     for (int x = BeatBytes - 1; x >= 0; x--) begin
       if (poison_hit[x]) begin
-        poison_elem = byte_elem(beat_i.beat, data_info.eew, x);
+        poison_elem = byte_elem(field_beat, data_info.eew, x);
       end
     end
   end
@@ -323,7 +380,10 @@ module ncv_mem_stq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poison_q <= '0;
-    end else if (beat_store && (beat_i.beat == '0 || !poison_q[data_slot].valid)) begin
+    end else if (beat_store && (beat_i.beat == '0 || (|poison_hit && (!poison_q[data_slot].valid
+                                               || poison_elem < poison_q[data_slot].elem)))) begin
+      // Fields of a segment store arrive one after the other, so a later
+      // beat can hold a lower segment
       poison_q[data_slot] <= '{valid: |poison_hit, cause: CauseHwError, elem: poison_elem};
     end
   end
@@ -440,6 +500,17 @@ module ncv_mem_stq
     end
   end
 
+  // The write limit is final once the status leaves, well before commit
+  vl_t [StSlots-1:0] lim_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stat_go) begin
+      lim_q[stat_slot] <= (first_fault[stat_slot].valid
+                           && first_fault[stat_slot].elem < info_q[stat_slot].vl)
+                          ? first_fault[stat_slot].elem : info_q[stat_slot].vl;
+    end
+  end
+
   assign status_valid_o = status_valid_q && !flush_hits(flush_i, status_q.rob_id);
   assign status_o       = status_q;
 
@@ -452,15 +523,6 @@ module ncv_mem_stq
     slot_t slot;
     logic  last;
   } aq_read_t;
-
-  // Detail fields of the entry read in the cycle before, by kind. The
-  // unit-stride layout leaves its low bits unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DetailW-1:0] detail;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic               rd_strided;
-
-  assign detail = aq_rd.detail;
 
   slot_t          drain_slot;
   aq_cnt_t        drain_idx_q;
@@ -479,7 +541,6 @@ module ncv_mem_stq
   assign aq_rd_en    = drain_n_q < commit_n_q && !drain_empty
                        && (2'(job_count) + 2'(aq_read_q.valid) < 2'd2);
   assign job_push = aq_read_q.valid;
-  assign rd_strided = info_q[aq_read_q.slot].strided;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -506,10 +567,9 @@ module ncv_mem_stq
       '{
           slot: aq_read_q.slot,
           block: aq_rd.block,
-          beats_m1: rd_strided ? 2'd0 : detail[DetailW-1-:2],
-          vbeat: rd_strided ? 5'd0 : detail[DetailW-3-:5],
-          elem_first: rd_strided ? detail[ElemW-1:0] : '0,
-          upper: rd_strided && detail[ElemW],
+          beats_m1: aq_rd.beats_m1,
+          vbeat: aq_rd.vbeat,
+          walk: aq_rd.walk,
           last: aq_read_q.last
       }
       ),
@@ -553,27 +613,23 @@ module ncv_mem_stq
   logic      drain_step;
   data_cnt_t data_freed;
   slot_cnt_t head_step;
-  aq_cnt_t   aq_keep;
-  data_cnt_t data_keep;
 
   assign drain_step = drain_empty || (aq_rd_en && drain_last);
   assign head_step  = slot_cnt_t'(head_free);
   assign data_freed = data_free ? data_cnt_t'(data_cnt_q[free_slot]) : '0;
 
-  // A flush keeps the entries and beats of the surviving stores
-  always_comb begin
-    aq_keep   = '0;
-    data_keep = '0;
-    for (int i = 0; i < StSlots; i++) begin
-      if (slot_cnt_t'(i) >= drain_n_q && slot_cnt_t'(i) < flush_rel && slot_cnt_t'(i) < hdr_n_q) begin
-        aq_keep = aq_keep + aq_count_q[slot_at(slot_cnt_t'(i))];
-      end
-      if (slot_cnt_t'(i) >= free_n_q && slot_cnt_t'(i) < flush_rel && slot_cnt_t'(i) < data_n_q) begin
-        data_keep = data_keep + data_cnt_t'(data_cnt_q[slot_at(slot_cnt_t'(i))]);
-      end
-    end
-    aq_keep = aq_keep - drain_idx_q;
-  end
+  // A flush keeps the entries and beats of the surviving stores. Both are
+  // appended in store order, so they end where the oldest flushed store
+  // starts. A flush always reaches a store with a header, but not always
+  // one with data. The pointer terms of the new counts are summed ahead of
+  // the slot mux.
+  slot_t     flush_slot;
+  aq_cnt_t   aq_flush_step;
+  data_cnt_t data_flush_step;
+
+  assign flush_slot      = slot_at(flush_rel);
+  assign aq_flush_step   = aq_cnt_t'(req_take && req_entry) - aq_cnt_t'(aq_rd_en) - aq_head_q;
+  assign data_flush_step = data_cnt_t'(beat_store) - data_freed - data_head_q;
 
   // Mask slots are a ring in store order, freed with the store's slot. A
   // flush returns the tail to the pointer of the oldest flushed header.
@@ -584,7 +640,7 @@ module ncv_mem_stq
     end else begin
       mask_head_q <= mask_head_q + mask_ptr_t'(head_free && info_q[head_q].masked);
       if (st_flush && flush_rel < hdr_n_q) begin
-        mask_tail_q <= info_q[slot_at(flush_rel)].mask_ptr;
+        mask_tail_q <= info_q[flush_slot].mask_ptr;
       end else if (hdr_take && hdr_i.masked) begin
         mask_tail_q <= mask_tail_q + mask_ptr_t'(1);
       end
@@ -617,16 +673,16 @@ module ncv_mem_stq
       drain_n_q  <= drain_n_q + slot_cnt_t'(drain_step) - head_step;
       free_n_q   <= free_n_q + slot_cnt_t'(data_free) - head_step;
 
-      aq_head_q  <= aq_head_q + AqW'(aq_rd_en);
+      aq_head_q  <= aq_head_q + aq_cnt_t'(aq_rd_en);
       if (st_flush) begin
-        aq_used_q <= aq_keep + aq_cnt_t'(req_take && req_entry) - aq_cnt_t'(aq_rd_en);
+        aq_used_q <= aq_start_q[flush_slot] + aq_flush_step;
       end else begin
         aq_used_q <= aq_used_q + aq_cnt_t'(req_take && req_entry) - aq_cnt_t'(aq_rd_en);
       end
 
-      data_head_q <= data_head_q + StBeatW'(data_freed);
-      if (st_flush) begin
-        data_used_q <= data_keep + data_cnt_t'(beat_store) - data_freed;
+      data_head_q <= data_head_q + data_freed;
+      if (st_flush && flush_data) begin
+        data_used_q <= data_base_q[flush_slot] + data_flush_step;
       end else begin
         data_used_q <= data_used_q + data_cnt_t'(beat_store) - data_freed;
       end
@@ -641,10 +697,9 @@ module ncv_mem_stq
 
   always_comb begin
     for (int s = 0; s < StSlots; s++) begin
-      info_o[s] = info_q[s];
-      data_base_o[s] = data_base_q[s];
-      lim_o[s]       = (first_fault[s].valid && first_fault[s].elem < info_q[s].vl)
-                       ? first_fault[s].elem : info_q[s].vl;
+      info_o[s]      = info_q[s];
+      data_base_o[s] = StBeatW'(data_base_q[s]);
+      lim_o[s]       = lim_q[s];
     end
   end
 
@@ -654,17 +709,16 @@ module ncv_mem_stq
 
   assign load_end = load_block_i + BlockW'(load_beats_m1_i) + BlockW'(1);
 
+  // range_live_o depends on registered state only
   always_comb begin
-    load_hold_o = 1'b0;
-    for (int i = 0; i < StSlots; i++) begin
-      if (slot_cnt_t'(i) < hdr_n_q && range_q[slot_at(
-              slot_cnt_t'(i)
-          )] && load_block_i < hi_q[slot_at(
-              slot_cnt_t'(i)
-          )] && lo_q[slot_at(
-              slot_cnt_t'(i)
-          )] < load_end) begin
-        load_hold_o = 1'b1;
+    range_live_o = 1'b0;
+    load_hold_o  = 1'b0;
+    for (int s = 0; s < StSlots; s++) begin
+      if (slot_rel[s] < hdr_n_q && range_q[s]) begin
+        range_live_o = 1'b1;
+        if (load_block_i < hi_q[s] && lo_q[s] < load_end) begin
+          load_hold_o = 1'b1;
+        end
       end
     end
   end
@@ -723,6 +777,15 @@ module ncv_mem_stq
   a_job_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_push_ready)
   else $error("drain job queue overflow");
+
+  a_cur_info :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i |-> cur_info_q == info_q[cur_slot])
+  else $error("current store record differs from its slot");
+
+  a_flush_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_flush |-> flush_rel < hdr_n_q)
+  else $error("flush reached no store header");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -31,7 +31,7 @@ module ncv_mem_wr_track
     output logic [StSlots-1:0] b_busy_o
 );
 
-  localparam int unsigned CntW = 5;
+  localparam int unsigned CntW = IdW + 1;
 
   typedef logic [StSlotW-1:0] slot_t;
 
@@ -40,7 +40,8 @@ module ncv_mem_wr_track
   // ==========================================================================
 
   // Mirrors the pool's crediting: a B response completes the oldest write on
-  // its ID, and an expiry releases every write on the ID.
+  // its ID, and an expiry releases every write on the ID. order is the place
+  // of a write among the writes on its ID, 0 for the oldest.
   typedef struct packed {
     logic           valid;
     logic [IdW-1:0] id;
@@ -49,37 +50,19 @@ module ncv_mem_wr_track
   } track_t;
 
   track_t [NumWriteIds-1:0]           track_q;
-  track_t [NumWriteIds-1:0]           track_d;
+  logic   [NumWriteIds-1:0][CntW-1:0] id_cnt_q;
   logic   [NumWriteIds-1:0]           track_free;
   logic   [        IdW-1:0]           track_pick;
-  logic   [          IdW:0]           same_id;
-  logic   [    StSlots-1:0][CntW-1:0] b_cnt_q;
-  logic   [    StSlots-1:0][CntW-1:0] b_dec;
+  logic                               b_hit;
+  logic   [        IdW-1:0]           issue_order;
 
+  // The pool grants no ID in a cycle with an expiry and holds at most as many
+  // writes as there are entries, so the entry and the order of a new write
+  // come from registered state.
   always_comb begin
-    track_d = track_q;
-    b_dec   = '0;
-    for (int t = 0; t < NumWriteIds; t++) begin
-      if (track_q[t].valid && timeout_i && track_q[t].id == timeout_id_i) begin
-        track_d[t].valid       = 1'b0;
-        b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
-      end else if (track_q[t].valid && b_valid_i && track_q[t].id == b_id_i) begin
-        if (track_q[t].order == '0) begin
-          track_d[t].valid       = 1'b0;
-          b_dec[track_q[t].slot] = b_dec[track_q[t].slot] + CntW'(1);
-        end else begin
-          track_d[t].order = track_q[t].order - IdW'(1);
-        end
-      end
-    end
-
     track_free = '0;
-    same_id    = '0;
     for (int t = 0; t < NumWriteIds; t++) begin
-      track_free[t] = !track_d[t].valid;
-      if (track_d[t].valid && track_d[t].id == issue_id_i) begin
-        same_id = same_id + (IdW + 1)'(1);
-      end
+      track_free[t] = !track_q[t].valid;
     end
     track_pick = '0;
     for (int t = NumWriteIds - 1; t >= 0; t--) begin
@@ -87,24 +70,44 @@ module ncv_mem_wr_track
         track_pick = IdW'(t);
       end
     end
-    if (issue_i) begin
-      track_d[track_pick] = '{
-          valid: 1'b1,
-          id: issue_id_i,
-          slot: issue_slot_i,
-          order: IdW'(same_id)
-      };
-    end
+    b_hit       = b_valid_i && id_cnt_q[b_id_i] != '0;
+    issue_order = IdW'(id_cnt_q[issue_id_i] - CntW'(b_hit && b_id_i == issue_id_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      track_q <= '0;
-      b_cnt_q <= '0;
+      track_q  <= '0;
+      id_cnt_q <= '0;
     end else begin
-      track_q <= track_d;
-      for (int s = 0; s < StSlots; s++) begin
-        b_cnt_q[s] <= b_cnt_q[s] - b_dec[s] + CntW'(issue_i && issue_slot_i == slot_t'(s));
+      // Entries
+      for (int t = 0; t < NumWriteIds; t++) begin
+        if (track_q[t].valid && timeout_i && track_q[t].id == timeout_id_i) begin
+          track_q[t].valid <= 1'b0;
+        end else if (track_q[t].valid && b_valid_i && track_q[t].id == b_id_i) begin
+          if (track_q[t].order == '0) begin
+            track_q[t].valid <= 1'b0;
+          end else begin
+            track_q[t].order <= track_q[t].order - IdW'(1);
+          end
+        end
+      end
+      if (issue_i) begin
+        track_q[track_pick] <= '{
+            valid: 1'b1,
+            id: issue_id_i,
+            slot: issue_slot_i,
+            order: issue_order
+        };
+      end
+
+      // Writes per ID
+      for (int i = 0; i < NumWriteIds; i++) begin
+        if (timeout_i && timeout_id_i == IdW'(i)) begin
+          id_cnt_q[i] <= '0;
+        end else begin
+          id_cnt_q[i] <= id_cnt_q[i] + CntW'(issue_i && issue_id_i == IdW'(i))
+                         - CntW'(b_hit && b_id_i == IdW'(i));
+        end
       end
     end
   end
@@ -127,10 +130,16 @@ module ncv_mem_wr_track
     end
   end
 
+  // A store waits for B while any write of it is tracked
   always_comb begin
+    b_busy_o = '0;
     for (int s = 0; s < StSlots; s++) begin
       w_busy_o[s] = w_cnt_q[s] != '0;
-      b_busy_o[s] = b_cnt_q[s] != '0;
+    end
+    for (int t = 0; t < NumWriteIds; t++) begin
+      if (track_q[t].valid) begin
+        b_busy_o[track_q[t].slot] = 1'b1;
+      end
     end
   end
 
@@ -143,6 +152,10 @@ module ncv_mem_wr_track
   a_track_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> track_free != '0)
   else $error("more writes than the pool can hold");
+
+  a_issue_no_expiry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !timeout_i)
+  else $error("write issued in a cycle with an expiry");
 
   a_w_done_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_done_i |-> w_busy_o[w_done_slot_i])

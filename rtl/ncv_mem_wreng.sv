@@ -11,12 +11,10 @@ module ncv_mem_wreng
     input logic rst_ni,
     input logic axi_rst_ni,
 
-    // Drain jobs. The store's last job needs no mark here.
+    // Drain jobs
     input  logic    job_valid_i,
     output logic    job_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  st_job_t job_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Store records
     input  st_info_t [  StSlots-1:0]              info_i,
@@ -64,13 +62,19 @@ module ncv_mem_wreng
 
   typedef logic [StSlotW-1:0] slot_t;
 
+  // A W job carries its store's record, limit and data base, which stay
+  // fixed from commit until the store's last W beat, so the beat select
+  // does not go through the slot mux
   typedef struct packed {
-    slot_t          slot;
-    logic [1:0]     beats_m1;
-    logic [4:0]     vbeat;
-    elem_idx_t      elem_first;
-    logic           upper;
-    logic [IdW-1:0] id;
+    slot_t              slot;
+    logic [1:0]         beats_m1;
+    logic [4:0]         vbeat;
+    st_walk_t           walk;
+    logic               store_last;
+    logic [IdW-1:0]     id;
+    st_info_t           info;
+    vl_t                lim;
+    logic [StBeatW-1:0] data_base;
   } w_job_t;
 
   // ==========================================================================
@@ -104,19 +108,60 @@ module ncv_mem_wreng
   assign reg_offset = 13'(signed'({1'b0, job_i.vbeat, 5'd0})) - 13'(job_info.base_offset);
   assign win_lo     = 13'(job_info.vstart) << job_info.eew;
   assign win_hi     = 13'(lim_i[job_i.slot]) << job_info.eew;
-  // A strided burst is marked with its whole beat, which only makes the
-  // overlap check more cautious
+  // An indexed piece is marked with the bytes of its segment in the block,
+  // so pieces at one address chain on one ID. Other walked bursts are marked
+  // with their whole beats, which only makes the overlap check more
+  // cautious.
+  logic signed [7:0] piece_end;
+  byte_mask_t        piece_mask;
+
+  assign piece_end = job_i.walk.start + 8'((8'(job_info.nf) + 8'd1) << job_info.eew);
+
   always_comb begin
+    for (int x = 0; x < BeatBytes; x++) begin
+      piece_mask[x] = signed'(8'(x)) >= job_i.walk.start && signed'(8'(x)) < piece_end;
+    end
     region_mask =
         region_bytes(job_i.block[1:0], 3'(job_i.beats_m1) + 3'd1, reg_offset, win_lo, win_hi);
-    if (job_info.strided) begin
-      region_mask = 128'({BeatBytes{1'b1}}) << {job_i.block[1:0], 5'd0};
+    if (job_info.walk == StIndexed) begin
+      region_mask = 128'(piece_mask) << {job_i.block[1:0], 5'd0};
+    end else if (job_info.walk != StUnit) begin
+      for (int x = 0; x < 128; x++) begin
+        region_mask[x] = 3'(x / BeatBytes) >= 3'(job_i.block[1:0])
+                         && 3'(x / BeatBytes) <= 3'(job_i.block[1:0]) + 3'(job_i.beats_m1);
+      end
     end
   end
 
   assign issue       = job_valid_i && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
   assign job_ready_o = issue;
   assign b_ready_o   = 1'b1;
+
+  // B response register
+  // The pool and the tracking see B one cycle after the bus, which keeps the
+  // response port off their update logic. It is reset with the bus, so a
+  // response taken during a unit-only reset still frees its quarantined ID.
+  logic           b_valid_q;
+  logic [IdW-1:0] b_id_q;
+  logic [    1:0] b_resp_q;
+  logic           ids_idle;
+
+  always_ff @(posedge clk_i or negedge axi_rst_ni) begin
+    if (!axi_rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= b_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_i) begin
+      b_id_q   <= IdW'(b_id_i);
+      b_resp_q <= b_resp_i;
+    end
+  end
+
+  assign idle_o = ids_idle && !b_valid_q;
 
   ncv_mem_wr_ids #(
       .NumIds   (NumWriteIds),
@@ -134,9 +179,9 @@ module ncv_mem_wreng
       .issue_i      (issue),
       .w_done_i     (w_done),
       .w_done_id_i  (w_done_id),
-      .b_valid_i    (b_valid_i),
-      .b_id_i       (IdW'(b_id_i)),
-      .b_resp_i     (b_resp_i),
+      .b_valid_i    (b_valid_q),
+      .b_id_i       (b_id_q),
+      .b_resp_i     (b_resp_q),
       .epoch_i      (epoch_i),
       .b_err_o      (b_err),
       .late_o       (late),
@@ -145,7 +190,7 @@ module ncv_mem_wreng
       .event_id_o   (event_id),
       .event_addr_o (event_addr),
       .quarantined_o(quarantined_o),
-      .idle_o       (idle_o)
+      .idle_o       (ids_idle)
   );
 
   logic [   IdW-1:0] aw_id_q;
@@ -187,8 +232,8 @@ module ncv_mem_wreng
       .issue_slot_i (job_i.slot),
       .w_done_i     (w_done),
       .w_done_slot_i(w_done_slot),
-      .b_valid_i    (b_valid_i),
-      .b_id_i       (IdW'(b_id_i)),
+      .b_valid_i    (b_valid_q),
+      .b_id_i       (b_id_q),
       .timeout_i    (timeout),
       .timeout_id_i (event_id),
       .w_busy_o     (w_busy_o),
@@ -224,9 +269,12 @@ module ncv_mem_wreng
           slot: job_i.slot,
           beats_m1: job_i.beats_m1,
           vbeat: job_i.vbeat,
-          elem_first: job_i.elem_first,
-          upper: job_i.upper,
-          id: id
+          walk: job_i.walk,
+          store_last: job_i.last,
+          id: id,
+          info: job_info,
+          lim: lim_i[job_i.slot],
+          data_base: data_base_i[job_i.slot]
       }
       ),
       .pop_valid_o(wq_valid),
@@ -243,6 +291,7 @@ module ncv_mem_wreng
   localparam int unsigned OutPtrW = $clog2(OutDepth);
 
   logic       [   Vlen-1:0] w_mask;
+  logic                     w_walked;
   logic       [        1:0] wj_q;
   logic       [        5:0] d1;
   logic       [        5:0] d0;
@@ -258,69 +307,137 @@ module ncv_mem_wreng
   logic                     out_pop;
   logic                     sel_go;
   logic                     job_end;
+  logic                     beat_end;
   logic       [StBeatW-1:0] last_pos_q;
   logic                     last_pos_valid_q;
 
-  assign w_info      = info_i[wq_head.slot];
+  assign w_info      = wq_head.info;
   assign w_mask      = mask_i[w_info.mask_ptr[MaskSlotW-1:0]];
+  assign w_walked    = w_info.walk != StUnit;
   assign d1          = 6'(wq_head.vbeat) + 6'(wj_q);
   assign d0          = d1 - 6'd1;
   assign group_beats = {1'b0, w_info.nregs, 1'b0};
-  assign need1       = !w_info.strided && d1 < group_beats;
-  assign need0       = w_info.strided || (w_info.base_offset != '0 && d1 != '0 && d0 < group_beats);
+  assign need1       = !w_walked && d1 < group_beats;
+  assign need0       = w_walked || (w_info.base_offset != '0 && d1 != '0 && d0 < group_beats);
 
   // --------------------------------------------------------------------------
-  // Strided element walk
+  // Element walk
   // --------------------------------------------------------------------------
 
-  // One element piece per cycle. The walk of a job starts from its first
-  // piece without a setup cycle.
-  logic                s_started_q;
-  vl_t                 s_elem_q;
-  logic  [        4:0] s_pos_q;
-  logic                s_upper_q;
-  vl_t                 s_elem;
-  logic  [        4:0] s_pos;
-  logic                s_upper;
-  walk_t               s_step;
-  logic                s_end;
-  logic                s_active;
-  logic  [StBeatW-1:0] s_beat;
-  logic  [        1:0] s_lane;
+  // One field element per cycle. The walk of a job starts from the element
+  // named in the job without a setup cycle. s_start is the byte where the
+  // current segment starts, relative to the current beat, and a field
+  // element lies at s_start + (field << eew). A unit-stride segment burst
+  // walks its beats in turn. Strided and indexed jobs are one beat, and a
+  // strided job takes the next segment while it starts in the same block.
+  logic                      s_started_q;
+  vl_t                       s_elem_q;
+  logic        [        2:0] s_field_q;
+  logic signed [        7:0] s_start_q;
+  vl_t                       s_elem;
+  logic        [        2:0] s_field;
+  logic signed [        7:0] s_start;
+  logic signed [        7:0] s_pos;
+  logic signed [        7:0] s_after;
+  logic signed [        7:0] stride_next;
+  logic signed [        7:0] run_next;
+  logic                      s_field_last;
+  logic                      s_elem_last;
+  logic                      s_beat_last;
+  logic                      s_active;
+  logic        [StBeatW-1:0] s_beat;
+  logic        [        4:0] s_src;
+  vl_t                       n_elem;
+  logic        [        2:0] n_field;
+  logic signed [        7:0] n_start;
+  logic                      n_beat;
+  logic                      w_end;
+  logic                      w_beat_end;
 
   always_comb begin
-    s_elem = s_started_q ? s_elem_q : vl_t'(wq_head.elem_first);
-    s_upper = s_started_q ? s_upper_q : wq_head.upper;
-    s_pos = s_started_q ? s_pos_q :
-        walk_pos(w_info.base_offset, wq_head.elem_first[4:0], w_info.stride_low[4:0]);
-    s_step = walk_step(s_pos, s_upper, w_info.eew, w_info.stride_low, w_info.stride_small);
-    s_end = s_step.split || !s_step.stay || s_elem + vl_t'(1) == w_info.vl;
-    s_active = s_elem >= vl_t'(w_info.vstart) && s_elem < lim_i[wq_head.slot]
-               && (!w_info.masked || w_mask[s_elem[ElemW-1:0]]);
-    s_beat = StBeatW'((13'(s_elem) << w_info.eew) >> 5);
-    s_lane = 2'(s_elem << w_info.eew >> 3);
+    s_elem = s_started_q ? s_elem_q : vl_t'(wq_head.walk.elem);
+    s_field = s_started_q ? s_field_q : wq_head.walk.field;
+    s_start = s_started_q ? s_start_q : wq_head.walk.start;
+    s_pos = s_start + 8'(8'(s_field) << w_info.eew);
+    s_after = s_pos + 8'(8'd1 << w_info.eew);
+    stride_next = s_start + 8'(signed'(w_info.stride_low));
+    run_next = s_start + 8'((8'(w_info.nf) + 8'd1) << w_info.eew);
+    s_field_last = s_field == w_info.nf;
+    s_elem_last = s_elem + vl_t'(1) == w_info.vl;
+    s_beat_last = wj_q == wq_head.beats_m1;
+    s_active     = s_elem >= vl_t'(w_info.vstart) && s_elem < wq_head.lim
+                   && (!w_info.masked || w_mask[s_elem[ElemW-1:0]]);
+    s_beat       = StBeatW'((13'(s_elem) << w_info.eew) >> 5)
+                   + StBeatW'(StBeatW'(s_field) << w_info.field_shift);
+    s_src = 5'(s_elem << w_info.eew);
   end
 
-  assign job_end = w_info.strided ? s_end : wj_q == wq_head.beats_m1;
+  // Next field element, and whether the W beat (and the job) ends with
+  // this one
+  always_comb begin
+    n_elem     = s_elem;
+    n_field    = s_field;
+    n_start    = s_start;
+    n_beat     = 1'b0;
+    w_beat_end = 1'b0;
+    w_end      = 1'b0;
+    if (s_after > 8'sd32 || (s_after == 8'sd32 && !s_field_last)) begin
+      // The element, or the next field, goes on in the next block
+      w_beat_end = 1'b1;
+      if (w_info.walk == StSegUnit && !s_beat_last) begin
+        n_beat  = 1'b1;
+        n_start = s_start - 8'sd32;
+        n_field = (s_after > 8'sd32) ? s_field : s_field + 3'd1;
+      end else begin
+        w_end = 1'b1;
+      end
+    end else if (!s_field_last) begin
+      n_field = s_field + 3'd1;
+    end else if (s_elem_last || w_info.walk == StIndexed) begin
+      w_beat_end = 1'b1;
+      w_end      = 1'b1;
+    end else if (w_info.walk == StStrided) begin
+      n_elem  = s_elem + vl_t'(1);
+      n_field = '0;
+      n_start = stride_next;
+      if (!w_info.stride_small || stride_next < 8'sd0 || stride_next >= 8'sd32) begin
+        w_beat_end = 1'b1;
+        w_end      = 1'b1;
+      end
+    end else begin
+      n_elem  = s_elem + vl_t'(1);
+      n_field = '0;
+      n_start = run_next;
+      if (run_next == 8'sd32) begin
+        w_beat_end = 1'b1;
+        n_beat     = !s_beat_last;
+        n_start    = '0;
+        w_end      = s_beat_last;
+      end
+    end
+  end
+
+  assign job_end  = w_walked ? w_end : wj_q == wq_head.beats_m1;
+  assign beat_end = !w_walked || w_beat_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s_started_q <= 1'b0;
       s_elem_q    <= '0;
-      s_pos_q     <= '0;
-      s_upper_q   <= 1'b0;
-    end else if (sel_go && w_info.strided) begin
-      s_started_q <= !s_end;
-      s_elem_q    <= s_step.split ? s_elem : s_elem + vl_t'(1);
-      s_upper_q   <= s_step.split;
-      s_pos_q     <= s_step.split ? s_pos : s_step.next;
+      s_field_q   <= '0;
+      s_start_q   <= '0;
+    end else if (sel_go && w_walked) begin
+      s_started_q <= !w_end;
+      s_elem_q    <= n_elem;
+      s_field_q   <= n_field;
+      s_start_q   <= n_start;
     end
   end
 
   always_comb begin
-    act0 = need0 ? beat_active(BeatIdxW'(d0), w_info.eew, vl_t'(w_info.vstart), lim_i[wq_head.slot],
+    act0 = need0 ? beat_active(BeatIdxW'(d0), w_info.eew, vl_t'(w_info.vstart), wq_head.lim,
                                w_info.masked, w_mask) : '0;
-    act1 = need1 ? beat_active(BeatIdxW'(d1), w_info.eew, vl_t'(w_info.vstart), lim_i[wq_head.slot],
+    act1 = need1 ? beat_active(BeatIdxW'(d1), w_info.eew, vl_t'(w_info.vstart), wq_head.lim,
                                w_info.masked, w_mask) : '0;
     strb = BeatBytes'({act1, act0} >> (6'(BeatBytes) - 6'(w_info.base_offset)));
   end
@@ -331,35 +448,44 @@ module ncv_mem_wreng
   assign wq_pop = sel_go && job_end;
 
   assign data_rd_en_o = sel_go && (need0 || need1);
-  assign data_rd_pos_o = data_base_i[wq_head.slot] + (w_info.strided ? s_beat : StBeatW'(d0));
+  assign data_rd_pos_o = wq_head.data_base + (w_walked ? s_beat : StBeatW'(d0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wj_q <= '0;
-    end else if (sel_go && !w_info.strided) begin
+    end else if (sel_go && (!w_walked || n_beat || w_end)) begin
       wj_q <= job_end ? '0 : wj_q + 2'd1;
     end
   end
 
-  // A data beat read by two W beats in a row is counted once for RAS, and
-  // so is a word read by consecutive strided elements
-  logic       count0;
-  logic [1:0] last_lane_q;
-  logic [3:0] lanes;
+  // A data beat read by two W beats in a row is counted once for RAS. A
+  // walked store counts each data word once, in a map of the words it has
+  // read that clears after its last job.
+  localparam int unsigned StoreWords = MaxGroupBeats * NumLanes;
 
-  assign lanes = w_info.strided ? 4'(1 << s_lane) : '1;
-  assign count0 = need0 && !(last_pos_valid_q && last_pos_q == data_rd_pos_o
-                             && (!w_info.strided || last_lane_q == s_lane));
+  logic                  count0;
+  logic [           1:0] s_lane;
+  logic [           3:0] lanes;
+  logic [StoreWords-1:0] walk_seen_q;
+  logic [StoreWords-1:0] walk_word;
+
+  assign s_lane = s_src[4:3];
+  assign walk_word = StoreWords'(1) << {s_beat, s_lane};
+  assign lanes = w_walked ? 4'(1 << s_lane) : '1;
+  assign count0    = w_walked ? !(|(walk_seen_q & walk_word))
+                              : need0 && !(last_pos_valid_q && last_pos_q == data_rd_pos_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_pos_valid_q <= 1'b0;
       last_pos_q       <= '0;
-      last_lane_q      <= '0;
+      walk_seen_q      <= '0;
     end else if (sel_go) begin
-      last_pos_valid_q <= need1 || w_info.strided;
-      last_pos_q       <= data_rd_pos_o + StBeatW'(!w_info.strided);
-      last_lane_q      <= s_lane;
+      last_pos_valid_q <= need1 && !w_walked;
+      last_pos_q       <= data_rd_pos_o + StBeatW'(1);
+      if (w_walked) begin
+        walk_seen_q <= (job_end && wq_head.store_last) ? '0 : walk_seen_q | walk_word;
+      end
     end
   end
 
@@ -371,16 +497,16 @@ module ncv_mem_wreng
     slot_t              slot;
     logic [IdW-1:0]     id;
     logic               last;
+    logic               beat_end;
     logic [4:0]         base_offset;
     logic               need0;
     logic               need1;
     logic               count0;
     byte_mask_t         strb;
     logic [StBeatW-1:0] pos;
-    logic               strided;
+    logic               walked;
     logic               active;
-    logic [4:0]         elem_pos;
-    logic               upper;
+    logic signed [7:0]  elem_pos;
     logic [4:0]         src;
     eew_e               eew;
     logic [3:0]         lanes;
@@ -402,17 +528,17 @@ module ncv_mem_wreng
           slot: wq_head.slot,
           id: wq_head.id,
           last: job_end,
+          beat_end: beat_end,
           base_offset: w_info.base_offset,
           need0: need0,
           need1: need1,
           count0: count0,
           strb: strb,
           pos: data_rd_pos_o,
-          strided: w_info.strided,
+          walked: w_walked,
           active: s_active,
           elem_pos: s_pos,
-          upper: s_upper,
-          src: 5'(s_elem << w_info.eew),
+          src: s_src,
           eew: w_info.eew,
           lanes: lanes
       };
@@ -464,11 +590,11 @@ module ncv_mem_wreng
   end
 
   // --------------------------------------------------------------------------
-  // Strided beat assembly
+  // Walked beat assembly
   // --------------------------------------------------------------------------
 
-  // Each element places its bytes at its start in the block, which lies
-  // 32 bytes below the block for an upper piece
+  // Each field element places its bytes from its start in the beat, which
+  // is negative for the later piece of an element that crosses a block
   beat_t              acc_data_q;
   byte_mask_t         acc_strb_q;
   logic               acc_bad_q;
@@ -476,16 +602,14 @@ module ncv_mem_wreng
   byte_mask_t         acc_strb;
   logic               acc_bad;
   logic        [63:0] elem_data;
-  logic signed [ 7:0] start;
   logic signed [ 7:0] dest;
   always_comb begin
     acc_data  = acc_data_q;
     acc_strb  = acc_strb_q;
     acc_bad   = acc_bad_q;
     elem_data = 64'(word_data[0] >> {f_q.src, 3'd0});
-    start     = f_q.upper ? $signed({3'd0, f_q.elem_pos}) - 8'sd32 : $signed({3'd0, f_q.elem_pos});
     for (int j = 0; j < 8; j++) begin
-      dest = start + 8'(j);
+      dest = f_q.elem_pos + 8'(j);
       if (j < (1 << f_q.eew) && dest >= 8'sd0 && dest < 8'sd32 && f_q.active) begin
         acc_data[8*dest[4:0]+:8] = elem_data[8*j+:8];
         acc_strb[dest[4:0]]      = 1'b1;
@@ -500,19 +624,19 @@ module ncv_mem_wreng
     if (!rst_ni) begin
       acc_strb_q <= '0;
       acc_bad_q  <= 1'b0;
-    end else if (f_valid_q && f_q.strided) begin
-      acc_strb_q <= f_q.last ? '0 : acc_strb;
-      acc_bad_q  <= f_q.last ? 1'b0 : acc_bad;
+    end else if (f_valid_q && f_q.walked) begin
+      acc_strb_q <= f_q.beat_end ? '0 : acc_strb;
+      acc_bad_q  <= f_q.beat_end ? 1'b0 : acc_bad;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (f_valid_q && f_q.strided) begin
+    if (f_valid_q && f_q.walked) begin
       acc_data_q <= acc_data;
     end
   end
 
-  assign f_push = f_valid_q && (!f_q.strided || f_q.last);
+  assign f_push = f_valid_q && f_q.beat_end;
 
   // ==========================================================================
   // W queue
@@ -566,11 +690,11 @@ module ncv_mem_wreng
         out_q[i] <= out_q[i+1];
       end
     end
-    if (f_push && f_q.strided) begin
+    if (f_push && f_q.walked) begin
       out_q[out_slot[OutPtrW-1:0]] <= '{
           data: acc_data,
           strb: acc_bad ? '0 : acc_strb,
-          last: 1'b1,
+          last: f_q.last,
           id: f_q.id,
           slot: f_q.slot
       };
@@ -671,6 +795,16 @@ module ncv_mem_wreng
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i |-> 3'(job_i.block[1:0]) + 3'(job_i.beats_m1) < 3'd4)
   else $error("write burst crosses a 128-byte boundary");
+
+  a_walk_in_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sel_go && w_walked |-> s_pos < 8'sd32 && s_after > 8'sd0)
+  else $error("walked field element outside its W beat");
+
+  a_walk_burst_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sel_go && w_walked && w_end |-> s_beat_last)
+  else $error("walk ended before the last beat of its burst");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

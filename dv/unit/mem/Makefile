@@ -30,7 +30,9 @@ MEM_SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
                $(ROOT)/rtl/ncv_mem_ldgather.sv \
                $(ROOT)/rtl/ncv_mem_ldwb.sv \
                $(ROOT)/rtl/ncv_mem_ldold.sv \
+               $(ROOT)/rtl/ncv_mem_ldtable.sv \
                $(ROOT)/rtl/ncv_mem_readout.sv \
+               $(ROOT)/rtl/ncv_mem_staq.sv \
                $(ROOT)/rtl/ncv_mem_stq.sv \
                $(ROOT)/rtl/ncv_mem_wr_track.sv \
                $(ROOT)/rtl/ncv_mem_wreng.sv \

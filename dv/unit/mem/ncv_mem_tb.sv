@@ -116,6 +116,7 @@ module ncv_mem_tb;
     longint          stride;
     bit              indexed;
     int unsigned     index       [Vlen];
+    int unsigned     fields;
     int unsigned     vd_preg[MaxGroup];
     int unsigned     vd_old_preg[MaxGroup];
     int              fault_burst;
@@ -170,7 +171,7 @@ module ncv_mem_tb;
   function automatic int expected_fault(int id, output exc_cause_e cause);
     int eb;
     int f;
-    eb    = 1 << insns[id].eew;
+    eb    = store_fields(id) << insns[id].eew;
     f     = -1;
     cause = CauseNone;
     if (insns[id].fault_burst >= 0) begin
@@ -180,7 +181,7 @@ module ncv_mem_tb;
     for (int e = 0; e < int'(insns[id].vl); e++) begin
       if (elem_active(id, e) && (f < 0 || e < f)) begin
         for (int b = 0; b < eb; b++) begin
-          if (err_block.exists(elem_addr(id, e, b) >> 5)) begin
+          if (err_block.exists((seg_addr(id, e) + longint'(b)) >> 5)) begin
             f     = e;
             cause = CauseLoadAccess;
           end
@@ -198,11 +199,16 @@ module ncv_mem_tb;
     bit         [7:0] got;
     int               e;
     int               k;
+    int               field;
+    int               offset;
+    int               seg_byte;
     eb = 1 << insns[id].eew;
     f  = expected_fault(id, cause);
     for (int b = 0; b < int'(insns[id].nregs) * 64; b++) begin
-      e = b / eb;
-      k = b / 32;
+      field  = b / field_bytes(id);
+      offset = b % field_bytes(id);
+      e      = offset / eb;
+      k      = b / 32;
       if (e < int'(insns[id].vstart) || (f >= 0 && e >= f)) begin
         expect_byte = vrf_model[insns[id].vd_old_preg[k/2]][8*(b%64)+:8];
       end else if (e >= int'(insns[id].vl)) begin
@@ -210,7 +216,8 @@ module ncv_mem_tb;
       end else if (insns[id].masked && !insns[id].mask[e]) begin
         expect_byte = insns[id].vma ? 8'hff : vrf_model[insns[id].vd_old_preg[k/2]][8*(b%64)+:8];
       end else begin
-        expect_byte = ref_byte(elem_addr(id, e, b % eb));
+        seg_byte    = field * eb + offset - e * eb;
+        expect_byte = ref_byte(seg_addr(id, e) + longint'(seg_byte));
       end
       got = insns[id].data[b];
       if (got !== expect_byte) begin
@@ -246,14 +253,32 @@ module ncv_mem_tb;
     end
   endfunction
 
-  // Lowest active element with a byte in the poisoned data word, or -1
+  // Fields of a store (one for every form but the segment forms) and the
+  // data bytes each field takes, a whole register group
+  function automatic int store_fields(int id);
+    return (insns[id].fields > 1) ? int'(insns[id].fields) : 1;
+  endfunction
+
+  function automatic int field_bytes(int id);
+    return int'(insns[id].nregs) / store_fields(id) * 64;
+  endfunction
+
+  // Address of the first byte of segment (or element) e
+  function automatic longint unsigned seg_addr(int id, int e);
+    if (insns[id].indexed || insns[id].strided) return elem_addr(id, e, 0);
+    return insns[id].base + longint'(e * store_fields(id) * (1 << insns[id].eew));
+  endfunction
+
+  // Lowest active element (segment) with a byte in the poisoned data word,
+  // or -1
   function automatic int poison_elem(int id);
     int eb;
+    int offset;
     eb = 1 << insns[id].eew;
     if (insns[id].poison_word < 0) return -1;
+    offset = (8 * insns[id].poison_word) % field_bytes(id);
     for (int e = 0; e < int'(insns[id].vl); e++) begin
-      if (elem_active(id, e) && (e + 1) * eb > 8 * insns[id].poison_word
-          && e * eb < 8 * insns[id].poison_word + 8) begin
+      if (elem_active(id, e) && (e + 1) * eb > offset && e * eb < offset + 8) begin
         return e;
       end
     end
@@ -274,8 +299,11 @@ module ncv_mem_tb;
     if (p >= 0 && p < lim) lim = p;
     for (int e = 0; e < lim; e++) begin
       if (elem_active(id, e)) begin
-        for (int b = 0; b < eb; b++) begin
-          ref_mem[elem_addr(id, e, b)] = insns[id].data[e*eb+b];
+        for (int fld = 0; fld < store_fields(id); fld++) begin
+          for (int b = 0; b < eb; b++) begin
+            automatic int offset = fld * eb + b;
+            ref_mem[seg_addr(id, e)+longint'(offset)] = insns[id].data[fld*field_bytes(id)+e*eb+b];
+          end
         end
       end
     end
@@ -376,6 +404,16 @@ module ncv_mem_tb;
   int unsigned r_beats_seen;
   bit          drop_next_b;
 
+  // Writes on the bus whose strobed bytes overlap must share an ID, so that
+  // AXI ordering keeps them in order. Each strobed byte counts the writes
+  // that hold it until their B response.
+  int unsigned     byte_pend   [longint unsigned];
+  int unsigned     byte_owner  [longint unsigned];
+  longint unsigned burst_bytes [$];
+  longint unsigned strobed_q   [$];
+  int unsigned     strobed_n   [$];
+  int unsigned     id_overlaps;
+
   always @(negedge clk) begin
     axi_rsp.ar_ready <= 1'b1;
     axi_rsp.aw_ready <= 1'b1;
@@ -404,7 +442,18 @@ module ncv_mem_tb;
       end else begin
         for (int b = 0; b < 32; b++) begin
           if (axi_req.w.strb[b]) begin
-            mem[aw_q[0].addr+64'(32*w_beat+b)] = axi_req.w.data[8*b+:8];
+            automatic longint unsigned addr = aw_q[0].addr + 64'(32 * w_beat + b);
+            mem[addr] = axi_req.w.data[8*b+:8];
+            if (byte_pend.exists(addr) && byte_pend[addr] != 0 && byte_owner[addr] != aw_q[0].id) begin
+              if (id_overlaps == 0) begin
+                fail($sformatf("write to %0h on ID %0d overlaps a write on ID %0d", addr, aw_q[0].id,
+                               byte_owner[addr]));
+              end
+              id_overlaps++;
+            end
+            byte_pend[addr]  = byte_pend.exists(addr) ? byte_pend[addr] + 1 : 1;
+            byte_owner[addr] = aw_q[0].id;
+            burst_bytes.push_back(addr);
           end
         end
         w_beat++;
@@ -414,6 +463,9 @@ module ncv_mem_tb;
           done.due = cycle + latency;
           b_q.push_back(done);
           w_beat = 0;
+          strobed_n.push_back(burst_bytes.size());
+          foreach (burst_bytes[i]) strobed_q.push_back(burst_bytes[i]);
+          burst_bytes.delete();
         end
       end
     end
@@ -441,6 +493,8 @@ module ncv_mem_tb;
     end
     if (rst_n && b_q.size() != 0 && cycle >= b_q[0].due) begin
       automatic burst_t done = b_q.pop_front();
+      automatic int unsigned strobed = strobed_n.pop_front();
+      repeat (strobed) byte_pend[strobed_q.pop_front()]--;
       if (drop_next_b) begin
         drop_next_b = 1'b0;
       end else begin
@@ -492,7 +546,8 @@ module ncv_mem_tb;
     bit              faulted;
     longint unsigned vaddr;
 
-    eb              = 1 << insns[id].eew;
+    // A unit-stride segment access is one byte run of whole segments
+    eb              = store_fields(id) << insns[id].eew;
     bo              = int'(insns[id].base % 32);
     first_beat      = (bo + int'(insns[id].vstart) * eb) / 32;
     end_beat        = (bo + int'(insns[id].vl) * eb + 31) / 32;
@@ -502,6 +557,7 @@ module ncv_mem_tb;
     hdr.is_store    = insns[id].is_store;
     hdr.mop         = MopUnit;
     hdr.kind        = insns[id].ff ? UnitFaultFirst : UnitNormal;
+    hdr.nf          = 3'(store_fields(id) - 1);
     hdr.eew         = eew_e'(insns[id].eew);
     hdr.vl          = vl_t'(insns[id].vl);
     hdr.vstart      = elem_idx_t'(insns[id].vstart);
@@ -608,6 +664,7 @@ module ncv_mem_tb;
     longint unsigned block;
     int              elem;
     bit              upper;
+    int              piece;
   } piece_t;
 
   // Strided access from the V specification: element e at base + e * stride,
@@ -631,17 +688,25 @@ module ncv_mem_tb;
     longint unsigned block;
     int              first_elem;
     bit              first_upper;
+    int              first_piece;
+    bit              share;
 
-    eb = 1 << insns[id].eew;
+    // Segments of a segment access take the place of elements. Pieces of
+    // different segments share a request only as the address unit merges
+    // them, at strides the header carries that cannot overlap.
+    eb = store_fields(id) << insns[id].eew;
+    share = insns[id].stride >= -64 && insns[id].stride < 64
+            && (insns[id].stride >= longint'(eb) || insns[id].stride <= -longint'(eb));
     for (int e = int'(insns[id].vstart); e < int'(insns[id].vl); e++) begin
-      addr = elem_addr(id, e, 0);
-      pieces.push_back('{block: addr >> 5, elem: e, upper: 1'b0});
-      if (int'(addr % 32) + eb > 32)
-        pieces.push_back('{block: (addr >> 5) + 1, elem: e, upper: 1'b1});
+      addr = seg_addr(id, e);
+      for (int p = 0; p <= (int'(addr % 32) + eb - 1) / 32; p++) begin
+        pieces.push_back('{block: (addr >> 5) + longint'(p), elem: e, upper: p != 0, piece: p});
+      end
     end
     count = 0;
     for (int i = 0; i < pieces.size(); i++) begin
-      if (i == 0 || pieces[i].block != pieces[i-1].block) count++;
+      if (i == 0 || pieces[i].block != pieces[i-1].block
+          || (!share && pieces[i].elem != pieces[i-1].elem)) count++;
     end
 
     hdr              = '0;
@@ -649,6 +714,7 @@ module ncv_mem_tb;
     hdr.is_store     = insns[id].is_store;
     hdr.mop          = MopStrided;
     hdr.kind         = UnitNormal;
+    hdr.nf           = 3'(store_fields(id) - 1);
     hdr.eew          = eew_e'(insns[id].eew);
     hdr.vl           = vl_t'(insns[id].vl);
     hdr.vstart       = elem_idx_t'(insns[id].vstart);
@@ -660,7 +726,7 @@ module ncv_mem_tb;
     hdr.mask         = insns[id].masked ? insns[id].mask : '1;
     hdr.base_offset  = 5'(insns[id].base % 32);
     hdr.stride_low   = 7'(insns[id].stride);
-    hdr.stride_small = insns[id].stride >= -64 && insns[id].stride < 64;
+    hdr.stride_small = share;
     for (int i = 0; i < MaxGroup; i++) begin
       hdr.vd_preg[i]     = preg_t'(insns[id].vd_preg[i]);
       hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
@@ -677,9 +743,11 @@ module ncv_mem_tb;
       block       = pieces[k].block;
       first_elem  = pieces[k].elem;
       first_upper = pieces[k].upper;
+      first_piece = pieces[k].piece;
       low         = -1;
       live        = 1'b0;
-      while (k < pieces.size() && pieces[k].block == block) begin
+      while (k < pieces.size() && pieces[k].block == block
+             && (share || pieces[k].elem == first_elem)) begin
         if (elem_active(id, pieces[k].elem) && low < 0) low = pieces[k].elem;
         if (elem_active(id, pieces[k].elem)) live = 1'b1;
         k++;
@@ -698,6 +766,8 @@ module ncv_mem_tb;
       req.paddr      = PaddrW'(block << 5);
       req.elem_first = elem_idx_t'(first_elem);
       req.upper      = first_upper;
+      req.piece      = 2'(first_piece);
+      req.offset     = first_upper ? 5'(seg_addr(id, first_elem)) : 5'd0;
       req.last       = (n == count - 1);
       if (n == insns[id].fault_burst && (faulted || !live)) begin
         insns[id].fault_burst++;
@@ -741,6 +811,7 @@ module ncv_mem_tb;
   typedef struct {
     int              elem;
     bit              upper;
+    int              piece;
     longint unsigned block;
     int              offset;
     bit              live;
@@ -772,17 +843,18 @@ module ncv_mem_tb;
     longint unsigned addr;
     longint unsigned last_block;
 
-    eb         = 1 << insns[id].eew;
+    eb         = store_fields(id) << insns[id].eew;
     last_valid = 1'b0;
     for (int e = int'(insns[id].vstart); e < int'(insns[id].vl); e++) begin
-      addr  = elem_addr(id, e, 0);
-      parts = (int'(addr % 32) + eb > 32) ? 2 : 1;
+      addr  = seg_addr(id, e);
+      parts = (int'(addr % 32) + eb - 1) / 32 + 1;
       for (int p = 0; p < parts; p++) begin
         piece            = '{default: 0};
         piece.elem       = e;
         piece.upper      = p != 0;
+        piece.piece      = p;
         piece.block      = (addr >> 5) + longint'(p);
-        piece.offset     = (p == 0) ? int'(addr % 32) : 0;
+        piece.offset     = int'(addr % 32);
         piece.live       = elem_active(id, e);
         piece.shared     = piece.live && last_valid && piece.block == last_block;
         piece.wait_count = (reorder && piece.live && !piece.shared && $urandom_range(3) == 0)
@@ -799,6 +871,7 @@ module ncv_mem_tb;
     hdr.rob_id      = rob_id_t'(id);
     hdr.mop         = reorder ? MopIdxUnord : MopIdxOrd;
     hdr.kind        = UnitNormal;
+    hdr.nf          = 3'(store_fields(id) - 1);
     hdr.eew         = eew_e'(insns[id].eew);
     hdr.vl          = vl_t'(insns[id].vl);
     hdr.vstart      = elem_idx_t'(insns[id].vstart);
@@ -885,7 +958,7 @@ module ncv_mem_tb;
     req.elem_first = elem_idx_t'(piece.elem);
     req.fault_elem = elem_idx_t'(piece.elem);
     req.upper      = piece.upper;
-    req.piece      = 2'(piece.upper);
+    req.piece      = 2'(piece.piece);
     req.offset     = 5'(piece.offset);
     req.shared     = piece.shared;
     req.last       = last;
@@ -1297,6 +1370,260 @@ module ncv_mem_tb;
   endtask
 
   // --------------------------------------------------------------------------
+  // Scatter and segment store tests
+  // --------------------------------------------------------------------------
+
+  // Scatters, strided segment stores and unit-stride segment stores from
+  // the channel contract. A segment is fields << eew contiguous bytes.
+  // Strided pieces of consecutive segments in one block share a request,
+  // indexed pieces go one per request with offset naming where the segment
+  // starts in its first block, and unit-stride segment stores are byte runs
+  // cut into bursts as for unit-stride. With reorder set, some scatter
+  // pieces are held back behind up to three later ones, as a TLB miss of an
+  // unordered access would be. The first live request from fault_req on
+  // faults at its lowest active segment, every held request goes before it,
+  // and a skip carrying last ends the walk.
+  task automatic issue_walk_store(int id, bit reorder, int fault_req);
+    lsu_insn_t       hdr;
+    lsu_req_t        reqs       [$];
+    lsu_req_t        held       [$];
+    int              hold       [$];
+    lsu_req_t        req;
+    int              seg_size;
+    int              bo;
+    int              parts;
+    int              low;
+    int              k;
+    int              n;
+    bit              live;
+    bit              stride_small;
+    longint unsigned addr;
+    longint unsigned block;
+
+    seg_size    = store_fields(id) << insns[id].eew;
+    bo    = int'(insns[id].base % 32);
+    stride_small = insns[id].stride >= -64 && insns[id].stride < 64
+            && (insns[id].stride == 0 || insns[id].stride >= longint'(seg_size) || insns[id].stride <= -longint'(seg_size));
+
+    hdr              = '0;
+    hdr.rob_id       = rob_id_t'(id);
+    hdr.is_store     = 1'b1;
+    hdr.mop          = insns[id].indexed ? (reorder ? MopIdxUnord : MopIdxOrd)
+                     : insns[id].strided ? MopStrided : MopUnit;
+    hdr.kind         = UnitNormal;
+    hdr.nf           = 3'(store_fields(id) - 1);
+    hdr.eew          = eew_e'(insns[id].eew);
+    hdr.vl           = vl_t'(insns[id].vl);
+    hdr.vstart       = elem_idx_t'(insns[id].vstart);
+    hdr.masked       = insns[id].masked;
+    hdr.nregs        = 4'(insns[id].nregs);
+    hdr.mask         = insns[id].masked ? insns[id].mask : '1;
+    hdr.base_offset  = 5'(bo);
+    hdr.stride_low   = 7'(insns[id].stride);
+    hdr.stride_small = stride_small;
+
+    // Requests in element order
+    if (!insns[id].indexed && !insns[id].strided) begin
+      automatic int first_beat = (bo + int'(insns[id].vstart) * seg_size) / 32;
+      automatic int end_beat = (bo + int'(insns[id].vl) * seg_size + 31) / 32;
+      addr = (insns[id].base & ~longint'(31)) + longint'(32 * first_beat);
+      for (int vbeat = first_beat; vbeat < end_beat; vbeat += n) begin
+        n = 4 - int'(addr[6:5]);
+        if (n > end_beat - vbeat) n = end_beat - vbeat;
+        low = -1;
+        for (int e = int'(insns[id].vl) - 1; e >= 0; e--) begin
+          if (elem_active(id, e) && (e + 1) * seg_size > vbeat * 32 - bo && e * seg_size < (vbeat + n) * 32 - bo)
+            low = e;
+        end
+        req            = '0;
+        req.paddr      = PaddrW'(addr);
+        req.beats_m1   = 2'(n - 1);
+        req.reg_offset = RegOffsetW'(vbeat * 32 - bo);
+        req.fault_elem = elem_idx_t'(low);
+        req.skip       = low < 0;
+        reqs.push_back(req);
+        addr += longint'(32 * n);
+      end
+    end else begin
+      k = 0;
+      for (int e = int'(insns[id].vstart); e < int'(insns[id].vl); e++) begin
+        addr  = seg_addr(id, e);
+        parts = (int'(addr % 32) + seg_size + 31) / 32;
+        for (int p = 0; p < parts; p++) begin
+          block = (addr >> 5) + longint'(p);
+          if (insns[id].strided && reqs.size() != 0 && (longint'(reqs[$].paddr) >> 5) == block
+              && (p != 0 || stride_small)) begin
+            if (elem_active(id, e) && reqs[$].skip) begin
+              reqs[$].skip       = 1'b0;
+              reqs[$].fault_elem = elem_idx_t'(e);
+            end
+          end else begin
+            req            = '0;
+            req.paddr      = PaddrW'(block << 5);
+            req.elem_first = elem_idx_t'(e);
+            req.fault_elem = elem_idx_t'(e);
+            req.piece      = 2'(p);
+            req.upper      = p != 0;
+            req.offset     = (insns[id].indexed || p != 0) ? 5'(addr % 32) : 5'd0;
+            req.skip       = !elem_active(id, e);
+            reqs.push_back(req);
+          end
+        end
+      end
+    end
+    if (reqs.size() == 0) begin
+      req      = '0;
+      req.skip = 1'b1;
+      reqs.push_back(req);
+    end
+
+    @(negedge clk);
+    send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
+
+    for (int r = 0; r < reqs.size(); r++) begin
+      req          = reqs[r];
+      req.rob_id   = rob_id_t'(id);
+      req.is_store = 1'b1;
+      req.last     = r == reqs.size() - 1;
+      if (req.skip) req.paddr = '0;
+      if (!req.skip && r >= fault_req && insns[id].fault_burst < 0) begin
+        while (held.size() != 0) begin
+          send('{is_insn: 1'b0, insn: '0, req: held.pop_front()}, 0);
+          void'(hold.pop_front());
+        end
+        insns[id].fault_burst = 0;
+        insns[id].fault_elem  = int'(req.fault_elem);
+        req.paddr             = '0;
+        req.fault             = 1'b1;
+        req.cause             = insns[id].fault_cause;
+        send('{is_insn: 1'b0, insn: '0, req: req}, 0);
+        if (!req.last) begin
+          req       = '0;
+          req.rob_id   = rob_id_t'(id);
+          req.is_store = 1'b1;
+          req.skip     = 1'b1;
+          req.last     = 1'b1;
+          send('{is_insn: 1'b0, insn: '0, req: req}, 0);
+        end
+        return;
+      end
+      if (!req.skip) bursts_of[id]++;
+      if (reorder && !req.skip && !req.last && $urandom_range(3) == 0) begin
+        held.push_back(req);
+        hold.push_back($urandom_range(3, 1));
+      end else begin
+        if (req.last) begin
+          while (held.size() != 0) begin
+            send('{is_insn: 1'b0, insn: '0, req: held.pop_front()}, 0);
+            void'(hold.pop_front());
+          end
+        end
+        send('{is_insn: 1'b0, insn: '0, req: req}, 0);
+      end
+      for (int h = 0; h < hold.size(); h++) hold[h]--;
+      while (hold.size() != 0 && hold[0] <= 0) begin
+        send('{is_insn: 1'b0, insn: '0, req: held.pop_front()}, 0);
+        void'(hold.pop_front());
+      end
+    end
+  endtask
+
+  // kind 0 is a unit-stride segment store, 1 a strided one and 2 a scatter.
+  // Segment stores take two to eight fields with EMUL x fields at most
+  // eight registers. Scatters without repeat write disjoint segments, so any
+  // order is right. With repeat, indices pick from eight overlapping
+  // addresses, and the reference writes the elements in order as an ordered
+  // scatter must.
+  task automatic test_walk_stores(int count, int kind, bit segments, bit masked, bit reorder,
+                                  bit repeated, bit faults);
+    int id;
+    int fields;
+    int lmul;
+    int vlmax;
+    int seg_size;
+    for (int n = 0; n < count; n++) begin
+      fields = segments ? $urandom_range(8, 2) : 1;
+      lmul   = 1 << $urandom_range(3);
+      while (lmul * fields > 8) lmul = lmul / 2;
+      id = new_insn(1'b1, $urandom_range(3), lmul * fields, random_base(n % 16), masked, 8);
+      insns[id].fields = fields;
+      seg_size               = fields << insns[id].eew;
+      vlmax            = lmul * 64 / (1 << insns[id].eew);
+      insns[id].vl     = $urandom_range(vlmax, 1);
+      if ($urandom_range(3) == 0) insns[id].vl = vlmax;
+      if (insns[id].vstart >= insns[id].vl) insns[id].vstart = insns[id].vl - 1;
+      if (kind == 1) begin
+        insns[id].strided = 1'b1;
+        case ($urandom_range(4))
+          0: insns[id].stride = segments ? longint'(seg_size) : 0;
+          1: insns[id].stride = -longint'(seg_size);
+          2: insns[id].stride = longint'(seg_size) + longint'($urandom_range(40));
+          3: insns[id].stride = -longint'(seg_size) - longint'($urandom_range(40));
+          default:
+          insns[id].stride = (($urandom_range(1) != 0) ? 1 : -1) * longint'($urandom_range(3000, 64));
+        endcase
+        if (insns[id].stride < 0) insns[id].base += longint'(-insns[id].stride) * insns[id].vl;
+      end else if (kind == 2) begin
+        insns[id].indexed = 1'b1;
+        for (int e = 0; e < Vlen; e++) begin
+          insns[id].index[e] = repeated ? $urandom_range(7) * 5 * (1 << insns[id].eew)
+                             : e * 64 + $urandom_range(64 - seg_size);
+        end
+        if (!repeated) begin
+          insns[id].index.shuffle();
+        end
+      end
+      insns[id].fault_cause = CauseStorePageFault;
+      store_order.push_back(id);
+      issue_walk_store(id, reorder, faults ? $urandom_range(12) : 1 << 20);
+      wait_status(id);
+      if (insns[id].fault_burst >= 0) begin
+        if (!insns[id].status.exc || insns[id].status.cause != CauseStorePageFault
+            || int'(insns[id].status.exc_elem) != insns[id].fault_elem) begin
+          fail($sformatf("store %0d fault at %0d not reported", id, insns[id].fault_elem));
+        end
+      end else if (insns[id].status.exc) begin
+        fail($sformatf("store %0d kind %0d unexpected exception", id, kind));
+      end
+      commit_store_now(id);
+      insns[id].used = 1'b0;
+    end
+    wait_idle();
+    check_written();
+  endtask
+
+  // Poisoned data in a segment store faults the lowest active segment with
+  // a byte in the poisoned word, in whichever field the word lies
+  task automatic test_segment_poison();
+    int id;
+    int p;
+    for (int n = 0; n < 16; n++) begin
+      automatic int fields = $urandom_range(8, 2);
+      automatic int lmul = (fields <= 4) ? 2 : 1;
+      id                    = new_insn(1'b1, $urandom_range(3), lmul * fields, random_base(n), 1'(n % 2), 4);
+      insns[id].fields      = fields;
+      insns[id].vl          = $urandom_range(lmul * 64 / (1 << insns[id].eew), 1);
+      if (insns[id].vstart >= insns[id].vl) insns[id].vstart = insns[id].vl - 1;
+      insns[id].poison_word = $urandom_range(8 * insns[id].nregs - 1);
+      store_order.push_back(id);
+      issue_walk_store(id, 1'b0, 1 << 20);
+      wait_status(id);
+      p = poison_elem(id);
+      if (p >= 0 && (!insns[id].status.exc || insns[id].status.cause != CauseHwError
+                     || int'(insns[id].status.exc_elem) != p)) begin
+        fail($sformatf("poisoned segment store %0d: expected cause 19 at %0d, got %0b at %0d", id, p,
+                       insns[id].status.exc, insns[id].status.exc_elem));
+      end else if (p < 0 && insns[id].status.exc) begin
+        fail($sformatf("segment store %0d with poison in no active segment reported", id));
+      end
+      commit_store_now(id);
+      insns[id].used = 1'b0;
+    end
+    wait_idle();
+    check_written();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Gather tests
   // --------------------------------------------------------------------------
 
@@ -1345,8 +1672,8 @@ module ncv_mem_tb;
     end
   endtask
 
-  // Gathers back to back share the element table, so the pieces of the
-  // second wait until the first has been read out
+  // Two gathers back to back at a long latency, the second recording into
+  // the other element table bank while the first is read out
   task automatic test_gather_pair();
     int first;
     int second;
@@ -1362,6 +1689,140 @@ module ncv_mem_tb;
     insns[first].used  = 1'b0;
     insns[second].used = 1'b0;
     latency            = 20;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Segment load tests
+  // --------------------------------------------------------------------------
+
+  // Segment load of 2 to 8 fields of EMUL registers each, at most eight
+  // registers in all. Form 0 is unit-stride, 1 strided and 2 indexed.
+  function automatic int new_segment(int n, int form, bit masked, int vstart_max);
+    int id;
+    int fields;
+    int emul;
+    int eew;
+    int eb;
+    int vlmax;
+    fields = $urandom_range(8, 2);
+    emul   = 1 << $urandom_range(2);
+    while (fields * emul > 8) emul = emul / 2;
+    eew = $urandom_range(3);
+    eb  = 1 << eew;
+    id  = new_insn(1'b0, eew, fields * emul, random_base(n % 16), masked, 0);
+    insns[id].fields = fields;
+    vlmax            = emul * 64 / eb;
+    insns[id].vl     = $urandom_range(vlmax, 1);
+    if ($urandom_range(3) == 0) insns[id].vl = vlmax;
+    insns[id].vstart = (vstart_max > 0) ? $urandom_range(vstart_max) : 0;
+    if (insns[id].vstart >= insns[id].vl) insns[id].vstart = insns[id].vl - 1;
+    if (form == 1) begin
+      insns[id].strided = 1'b1;
+      insns[id].stride  = pick_stride(eew);
+      if (insns[id].stride < 0) insns[id].base += longint'(-insns[id].stride) * insns[id].vl;
+    end else if (form == 2) begin
+      insns[id].indexed = 1'b1;
+      for (int e = 0; e < Vlen; e++) begin
+        insns[id].index[e] = $urandom_range(($urandom_range(1) != 0) ? 4095 : 200);
+        if ($urandom_range(3) != 0) insns[id].index[e] &= ~(eb - 1);
+      end
+    end
+    return id;
+  endfunction
+
+  // With faults set, a translation fault in a request or piece, an R error
+  // in the last field of a segment, and fault-only-first unit-stride forms
+  task automatic test_segment_loads(int count, bit masked, bit faults);
+    int id;
+    int form;
+    int seg;
+    int eb;
+    for (int n = 0; n < count; n++) begin
+      form = n % 3;
+      id   = new_segment(n, form, masked, faults ? 4 : 12);
+      eb   = 1 << insns[id].eew;
+      if (faults) begin
+        insns[id].ff          = form == 0 && n % 2 == 0;
+        insns[id].fault_cause = CauseLoadPageFault;
+        if (n % 4 != 3 && form != 2) insns[id].fault_burst = $urandom_range(4);
+        if (n % 4 >= 2) begin
+          seg = $urandom_range(insns[id].vl - 1);
+          err_block[(seg_addr(id, seg) + longint'(store_fields(id) * eb - 1)) >> 5] = 1'b1;
+        end
+      end
+      case (form)
+        0:       issue(id);
+        1:       issue_strided(id);
+        default: issue_gather(id, 1'(n % 2), (faults && n % 4 != 3) ? $urandom_range(12) : Vlen);
+      endcase
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+      err_block.delete();
+    end
+  endtask
+
+  // Masked strided segment load whose inactive first segment spans three
+  // blocks (vlsseg6e64.v, stride -48, base offset 24, only segment 1
+  // active), behind unit-stride loads that leave every row of the ring
+  // filled. The walk passes an inactive segment in one step, so it must
+  // wait for every row of that segment before it reads the next one.
+  task automatic test_segment_skip_rows();
+    int id;
+    for (int n = 0; n < 5; n++) begin
+      id           = new_insn(1'b0, 3, 8, random_base(n), 1'b0, 0);
+      insns[id].vl = 64;
+      issue(id);
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+    end
+    id                = new_insn(1'b0, 3, 6, 64'h1000_0918, 1'b1, 0);
+    insns[id].fields  = 6;
+    insns[id].strided = 1'b1;
+    insns[id].stride  = -48;
+    insns[id].vl      = 8;
+    insns[id].vstart  = 0;
+    insns[id].vta     = 1'b0;
+    insns[id].vma     = 1'b0;
+    insns[id].mask    = '0;
+    insns[id].mask[1] = 1'b1;
+    issue_strided(id);
+    wait_status(id);
+    check_load(id);
+    insns[id].used = 1'b0;
+  endtask
+
+  // Gathers stream behind each other, 64 elements of 8 bytes with indices
+  // spread over 1 MiB
+  task automatic test_gather_stream(int count, output int unsigned cycles);
+    int          ids   [$];
+    int unsigned start;
+    start = cycle;
+    fork
+      begin
+        for (int n = 0; n < count; n++) begin
+          automatic int id;
+          id                = new_insn(1'b0, 3, 8, 64'h3000_0000, 1'b0, 0);
+          insns[id].vl      = 64;
+          insns[id].indexed = 1'b1;
+          for (int e = 0; e < Vlen; e++) insns[id].index[e] = $urandom_range((1 << 17) - 1) * 8;
+          ids.push_back(id);
+          issue_gather(id, 1'b0, Vlen);
+          while (ids.size() > 24) @(posedge clk);
+        end
+      end
+      begin
+        for (int n = 0; n < count; n++) begin
+          while (ids.size() == 0) @(posedge clk);
+          wait_status(ids[0]);
+          check_load(ids[0]);
+          insns[ids[0]].used = 1'b0;
+          void'(ids.pop_front());
+        end
+      end
+    join
+    cycles = cycle - start;
   endtask
 
   // Every byte either memory has written must match the reference
@@ -1721,6 +2182,27 @@ module ncv_mem_tb;
     $display("RESULT strided_faults errors=%0d", errors);
     test_strided_flush();
     $display("RESULT strided_flush errors=%0d", errors);
+    test_walk_stores(60, 2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    $display("RESULT scatter_ordered errors=%0d", errors);
+    test_walk_stores(60, 2, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    $display("RESULT scatter_unordered_masked errors=%0d", errors);
+    test_walk_stores(40, 2, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    $display("RESULT scatter_repeated errors=%0d", errors);
+    test_walk_stores(30, 2, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1);
+    $display("RESULT scatter_faults errors=%0d", errors);
+    test_walk_stores(60, 0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0);
+    $display("RESULT segment_unit_stores errors=%0d", errors);
+    test_walk_stores(60, 1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0);
+    $display("RESULT segment_strided_stores errors=%0d", errors);
+    test_walk_stores(60, 2, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0);
+    $display("RESULT segment_indexed_stores errors=%0d", errors);
+    test_walk_stores(20, 2, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0);
+    $display("RESULT segment_indexed_repeated errors=%0d", errors);
+    test_walk_stores(30, 0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1);
+    test_walk_stores(30, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1);
+    $display("RESULT segment_faults errors=%0d", errors);
+    test_segment_poison();
+    $display("RESULT segment_poison errors=%0d", errors);
     test_gathers(150, 1'b0, 1'b0);
     $display("RESULT gathers_ordered errors=%0d", errors);
     test_gathers(150, 1'b1, 1'b1);
@@ -1729,6 +2211,14 @@ module ncv_mem_tb;
     $display("RESULT gather_faults errors=%0d", errors);
     test_gather_pair();
     $display("RESULT gather_pair errors=%0d", errors);
+    test_segment_loads(90, 1'b0, 1'b0);
+    $display("RESULT segment_loads errors=%0d", errors);
+    test_segment_loads(90, 1'b1, 1'b0);
+    $display("RESULT segment_loads_masked errors=%0d", errors);
+    test_segment_loads(60, 1'b1, 1'b1);
+    $display("RESULT segment_load_faults errors=%0d", errors);
+    test_segment_skip_rows();
+    $display("RESULT segment_skip_rows errors=%0d", errors);
 
     latency      = 40;
     wr_ready_pct = 100;
@@ -1736,6 +2226,8 @@ module ncv_mem_tb;
     $display("RESULT vle64_m8_stream beats=512 cycles=%0d errors=%0d", cycles, errors);
     test_strided_stream(16, cycles);
     $display("RESULT vlse64_m8_stream elements=1024 cycles=%0d errors=%0d", cycles, errors);
+    test_gather_stream(16, cycles);
+    $display("RESULT vluxei64_m8_stream elements=1024 cycles=%0d errors=%0d", cycles, errors);
 
     for (int c = 0; c < NumRasClasses; c++) begin
       if (ras_count[c] != ras_expect[c]) begin
