@@ -243,13 +243,6 @@ descriptions), with these choices of the implementation.
 * The checks that the V extension leaves to the implementation for vstart
   (instructions that require vstart = 0) raise cause 2.
 
-The following instructions are decoded but their execution is not built in
-this release. They complete with cause 2 (illegal instruction) and have no
-other effect.
-
-* Memory: indexed stores, ordered and unordered, and every segment form
-  (including indexed segment loads and segment fault-only-first loads).
-
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
 vector register and completes with vstart 0. Scalar results are still
 returned: ``vmv.x.s`` and ``vfmv.f.s`` return element 0 of vs2 whatever vl is,
@@ -263,6 +256,8 @@ hardware error (cause 19) traps at any element. A load that traps at element
 i, or is trimmed to vl = i, writes the elements below i as the same load with
 vl = i would. Every element of the destination group from i on keeps its old
 value, whatever the tail and mask policies, in every field of a segment load.
+A store that traps at element or segment i writes every field of the
+segments below i and no byte of segment i or above.
 
 5 Commit, kill and resolve
 ==========================

@@ -8,8 +8,7 @@ module ncv_dispatch
   import ncv_dispatch_pkg::*;
 #(
     parameter ncv_cfg_t Cfg            = NcvCfg,
-    parameter type      dispatch_req_t = ncv_dispatch_req_t,
-    parameter bit       AllowUnbuilt   = 1'b0
+    parameter type      dispatch_req_t = ncv_dispatch_req_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -125,9 +124,7 @@ module ncv_dispatch
       .info_o(info)
   );
 
-  ncv_dispatch_legal #(
-      .AllowUnbuilt(AllowUnbuilt)
-  ) u_legal (
+  ncv_dispatch_legal u_legal (
       .info_i  (info),
       .vtype_i (head_req.vtype),
       .vl_i    (head_req.vl),

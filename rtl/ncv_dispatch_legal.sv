@@ -6,10 +6,7 @@
 module ncv_dispatch_legal
   import ncv_pkg::*;
   import ncv_dispatch_pkg::*;
-#(
-    // Decode every encoding of the ISA as legal, built or not (decoder tests)
-    parameter bit AllowUnbuilt = 1'b0
-) (
+(
     input  dec_info_t       info_i,
     input  vtype_t          vtype_i,
     input  vl_t             vl_i,
@@ -250,46 +247,7 @@ module ncv_dispatch_legal
   assign frm_bad = info_i.fp_op && (frm_i > 3'd4);
   assign vstart_bad = info_i.vstart_zero && (vstart_i != '0);
 
-  // --------------------------------------------------------------------------
-  // Instructions built in this release
-  // --------------------------------------------------------------------------
-
-  // Encodings whose execution is not built yet raise an illegal-instruction
-  // exception rather than reaching a unit that cannot run them.
-  logic built;
-
-  always_comb begin
-    unique case (info_i.fu)
-      FuFpu: begin
-        built = 1'b1;
-      end
-      FuPerm: begin
-        built = perm_op_e'(info_i.op) inside {PermSlideup, PermSlidedown, PermSlide1up,
-                                              PermSlide1down, PermFslide1up, PermFslide1down,
-                                              PermRgather, PermRgatherei16, PermCompress, PermMvXS,
-                                              PermMvSX, PermFmvFS, PermFmvSF, PermRedsum,
-                                              PermRedand, PermRedor, PermRedxor, PermRedminu,
-                                              PermRedmin, PermRedmaxu, PermRedmax, PermWredsumu,
-                                              PermWredsum, PermFredusum, PermFredosum,
-                                              PermFredmin, PermFredmax, PermFwredusum,
-                                              PermFwredosum, PermMand, PermMnand, PermMandn,
-                                              PermMxor, PermMor, PermMnor, PermMorn, PermMxnor,
-                                              PermCpop, PermFirst, PermMsbf, PermMsif, PermMsof,
-                                              PermIota, PermId};
-      end
-      FuLoad, FuStore: begin
-        built = ((info_i.mem.mop == MopUnit)
-                 && ((info_i.mem.kind == UnitWhole) || (info_i.mem.nf == '0)))
-                || ((info_i.mem.mop == MopStrided) && (info_i.mem.nf == '0))
-                || ((info_i.fu == FuLoad) && (info_i.mem.mop inside {MopIdxUnord, MopIdxOrd})
-                    && (info_i.mem.nf == '0));
-      end
-      default: built = 1'b1;
-    endcase
-  end
-
   assign illegal = !info_i.known
-                   || (!built && !AllowUnbuilt)
                    || (info_i.uses_vtype && vtype_bad)
                    || ((info_i.evl == EvlWholeMove) && move_vtype_bad)
                    || vs1_eval.bad

@@ -13,7 +13,6 @@
 
 #include "Vncv_tb.h"
 #include "ncv_model.h"
-#include "ncv_unbuilt.h"
 #include "verilated.h"
 
 namespace tb {
@@ -109,9 +108,7 @@ Harness::Harness(int argc, char **argv, uint64_t seed)
     else if (std::strncmp(argv[k], "+apb_delay=", 11) == 0) apb_delay = unsigned(std::atoi(argv[k] + 11));
     else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
     else if (std::strcmp(argv[k], "+resolve_commit_same") == 0) resolve_commit_same = true;
-    else if (std::strcmp(argv[k], "+model_full") == 0) model_full = true;
   top_.reset(new Vncv_tb(context_.get()));
-  model.trap_unbuilt = !model_full;
   model_memory.on_write = [this](uint64_t paddr, uint8_t value) {
     pending_bytes_[paddr].push_back(PendingByte{current_seq_, value, current_unordered_});
     pending_byte_count_++;
@@ -229,7 +226,6 @@ void Harness::reset(unsigned cycles, bool with_axi) {
   ncv::AgnosticPolicy policy = model.policy;
   model                      = ncv::Model();
   model.policy               = policy;
-  model.trap_unbuilt         = !model_full;
 
   top_->rst_ni     = 1;
   top_->axi_rst_ni = 1;
@@ -744,10 +740,7 @@ bool Harness::commit_oldest() {
 
   // Forms of the committed program accesses
   std::string form = access_form(decoded);
-  if (record.prog >= 0 && decoded.legal && !form.empty()) {
-    if (model.trap_unbuilt && ncv::unbuilt(decoded)) forms_unbuilt[form]++;
-    else forms_executed[form]++;
-  }
+  if (record.prog >= 0 && decoded.legal && !form.empty()) forms_executed[form]++;
 
   if (poisoned != hw_error_at.end()) {
     compare_completion(record, expected, true);
@@ -842,9 +835,6 @@ bool Harness::program_done() const {
 bool Harness::ras_irq() const { return top_->ras_irq_o; }
 
 void Harness::expect_forms_executed(const std::vector<std::string> &forms) {
-  for (auto &entry : forms_unbuilt)
-    checker.fail(cycle_, std::to_string(entry.second) + " " + entry.first +
-                             " accesses completed with cause 2 as not built");
   for (const std::string &form : forms)
     checker.expect(forms_executed.count(form) != 0, cycle_, "no " + form + " was executed");
   for (auto &entry : forms_executed)

@@ -360,8 +360,7 @@ bool test_gather(Harness &h) {
   h.run_until_done();
   h.after_commit = nullptr;
   if (!h.checker.failed() && !executed)
-    h.checker.fail(h.cycle(), "vluxei64.v completed with an exception, as the model expects for an "
-                              "instruction that is not built (cause 2)");
+    h.checker.fail(h.cycle(), "vluxei64.v completed with an exception");
   if (h.checker.failed()) {
     std::printf("TARGET vluxei64 gather: not measured, the probe gather failed\n");
     return false;
@@ -472,7 +471,7 @@ bool test_reads_outstanding(Harness &h) {
   h.run_until_done();
   h.after_commit     = nullptr;
   unsigned gather_peak = h.reads_peak;
-  h.checker.expect(executed, h.cycle(), "vluxei64.v did not execute (cause 2, not built)");
+  h.checker.expect(executed, h.cycle(), "vluxei64.v did not execute");
 
   for (unsigned reg = 0; reg < 32; reg += 8) store_group(h, reg, kScratch + reg * 64);
   h.run_until_done();

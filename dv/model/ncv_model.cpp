@@ -9,7 +9,6 @@
 #include <vector>
 
 #include "ncv_fp.h"
-#include "ncv_unbuilt.h"
 
 namespace ncv {
 
@@ -168,17 +167,16 @@ Completion Model::execute(const Request &request, Memory &memory) {
   // An injected fault applies to this instruction only
   int64_t  fault_element = inject_fault_element;
   unsigned fault_cause   = inject_fault_cause;
+  bool     fault_data    = inject_fault_data;
   inject_fault_element   = -1;
+  inject_fault_data      = false;
 
-  // Illegal and not-built encodings report vstart 0 and leave the CSR alone
-  bool not_built = trap_unbuilt && d.legal && unbuilt(d);
-  if (!d.legal || not_built || (d.requires_vstart0 && request.vstart != 0)) {
+  // Illegal encodings report vstart 0 and leave the CSR alone
+  if (!d.legal || (d.requires_vstart0 && request.vstart != 0)) {
     completion.exception = true;
     completion.cause     = CAUSE_ILLEGAL_INSN;
     completion.vstart    = 0;
-    completion.reason    = !d.legal   ? d.reason
-                           : not_built ? d.name + " is not built"
-                                       : "vstart must be zero";
+    completion.reason    = !d.legal ? d.reason : "vstart must be zero";
     return completion;
   }
   if (!d.modeled) {
@@ -204,7 +202,7 @@ Completion Model::execute(const Request &request, Memory &memory) {
     case Kind::IntArith: exec_int(d, c); break;
     case Kind::FpArith: exec_fp(d, c); break;
     case Kind::Load: exec_load(d, c, memory, fault_element, fault_cause); break;
-    case Kind::Store: exec_store(d, c, memory, fault_element, fault_cause); break;
+    case Kind::Store: exec_store(d, c, memory, fault_element, fault_cause, fault_data); break;
     default: break;
   }
 
@@ -1048,7 +1046,7 @@ void Model::exec_load(const Decoded &d, Context &c, Memory &memory, int64_t faul
 }
 
 void Model::exec_store(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
-                       unsigned fault_cause) {
+                       unsigned fault_cause, bool fault_data) {
   MemoryShape shape = memory_shape(d, c.vl, c.sew);
   if (c.vstart >= shape.evl) return;
   auto active = [&](unsigned i) { return d.vm || c.src_mask(0, i); };
@@ -1056,11 +1054,13 @@ void Model::exec_store(const Decoded &d, Context &c, Memory &memory, int64_t fau
   for (unsigned i = unsigned(c.vstart); i < shape.evl; i++) {
     if (!active(i)) continue;
     uint64_t index_value = d.indexed ? c.src(d.src2.reg, d.src2.eew, i) : 0;
-    unsigned cause       = int64_t(i) == fault_element ? fault_cause : 0;
+    bool     injected    = int64_t(i) == fault_element;
+    unsigned cause       = injected && !fault_data ? fault_cause : 0;
     for (unsigned f = 0; f < d.nf && !cause; f++) {
       Access access = field_access(d, c.request, shape, index_value, i, f);
       cause         = memory.check(access.address, access.bytes, true);
     }
+    if (!cause && injected) cause = fault_cause;
     if (cause) {
       c.completion.exception = true;
       c.completion.cause     = cause;

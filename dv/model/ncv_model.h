@@ -189,13 +189,14 @@ class Model {
 
   AgnosticPolicy policy = AgnosticPolicy::AllOnes;
 
-  // Instructions in the not-built table trap with cause 2, as in the unit
-  bool trap_unbuilt = false;
-
   // The next load or store faults at this active element with this cause,
   // as a poisoned index, address or data word makes it, -1 for none
   int64_t  inject_fault_element = -1;
   unsigned inject_fault_cause   = 0;
+
+  // The injected fault stands for a poisoned store data word rather than an
+  // address, index or mask word, so an address fault at that element wins
+  bool inject_fault_data = false;
 
   // Accrued state, as the host would hold it
   unsigned fflags = 0;
@@ -209,7 +210,7 @@ class Model {
   void exec_load(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
                  unsigned fault_cause);
   void exec_store(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
-                  unsigned fault_cause);
+                  unsigned fault_cause, bool fault_data);
 
   void write_agnostic(unsigned reg, unsigned eew, unsigned index);
   void write_agnostic_mask(unsigned reg, unsigned index);

@@ -3,6 +3,7 @@
 // Hand-computed checks of the reference model
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <string>
@@ -297,46 +298,44 @@ void test_illegal() {
   check(illegal(request(opv(0x01, IVV, 2, 4, 2), 32, 0, 8)), "reserved funct6");
 }
 
-// Instructions in the not-built table trap only when the model is told to
-void test_unbuilt() {
+// Every form of each unit executes, vstart above zero included
+void test_forms_execute() {
   SparseMemory mem;
   struct Case {
     uint32_t    insn;
     unsigned    sew;
-    bool        trapped;
     const char *what;
   };
   const Case cases[] = {
-      {opv(0x20, FVV, 3, 2, 1), 64, false, "vfdiv.vv"},
-      {opv(0x13, FVV, 3, 2, 0x00), 64, false, "vfsqrt.v"},
-      {opv(0x21, FVF, 3, 2, 1), 32, false, "vfrdiv.vf"},
-      {opv(0x12, FVV, 4, 2, 0x03), 64, false, "vfcvt.f.x.v"},
-      {opv(0x08, FVF, 3, 2, 1), 32, false, "vfsgnj.vf"},
-      {opv(0x18, FVV, 4, 2, 1), 64, false, "vmfeq.vv"},
-      {load(64, 8, 10, STRIDED, 11), 64, false, "vlse64.v"},
-      {load(64, 8, 10, INDEX_UNORD, 2), 64, false, "vluxei64.v"},
-      {store(32, 8, 10, INDEX_ORD, 2), 32, true, "vsoxei32.v"},
-      {load(32, 8, 10, UNIT, 0, true, 2), 32, true, "vlseg2e32.v"},
-      {load_ff(64, 8, 10), 64, false, "vle64ff.v"},
-      {opv(0x00, FVV, 3, 2, 1), 64, false, "vfadd.vv"},
-      {opv(0x2c, FVV, 3, 2, 1), 64, false, "vfmacc.vv"},
-      {opv(0x10, FVV, 3, 2, 0), 64, false, "vfmv.f.s"},
-      {opv(0x0c, IVV, 4, 2, 1), 64, false, "vrgather.vv"},
-      {load(64, 8, 10), 64, false, "vle64.v"},
-      {load_whole(64, 8, 10, 2), 64, false, "vl2re64.v"},
-      {load(8, 8, 10, UNIT, 0x0b), 8, false, "vlm.v"},
+      {opv(0x20, FVV, 3, 2, 1), 64, "vfdiv.vv"},
+      {opv(0x13, FVV, 3, 2, 0x00), 64, "vfsqrt.v"},
+      {opv(0x21, FVF, 3, 2, 1), 32, "vfrdiv.vf"},
+      {opv(0x12, FVV, 4, 2, 0x03), 64, "vfcvt.f.x.v"},
+      {opv(0x08, FVF, 3, 2, 1), 32, "vfsgnj.vf"},
+      {opv(0x18, FVV, 4, 2, 1), 64, "vmfeq.vv"},
+      {load(64, 8, 10, STRIDED, 11), 64, "vlse64.v"},
+      {load(64, 8, 10, INDEX_UNORD, 2), 64, "vluxei64.v"},
+      {store(32, 8, 10, INDEX_ORD, 2), 32, "vsoxei32.v"},
+      {load(32, 8, 10, UNIT, 0, true, 2), 32, "vlseg2e32.v"},
+      {store(32, 8, 10, UNIT, 0, true, 2), 32, "vsseg2e32.v"},
+      {store(16, 8, 10, STRIDED, 11, true, 3), 16, "vssseg3e16.v"},
+      {load_ff(64, 8, 10), 64, "vle64ff.v"},
+      {opv(0x00, FVV, 3, 2, 1), 64, "vfadd.vv"},
+      {opv(0x2c, FVV, 3, 2, 1), 64, "vfmacc.vv"},
+      {opv(0x10, FVV, 3, 2, 0), 64, "vfmv.f.s"},
+      {opv(0x0c, IVV, 4, 2, 1), 64, "vrgather.vv"},
+      {load(64, 8, 10), 64, "vle64.v"},
+      {load_whole(64, 8, 10, 2), 64, "vl2re64.v"},
+      {load(8, 8, 10, UNIT, 0x0b), 8, "vlm.v"},
   };
   for (const Case &k : cases) {
     Request r = request(k.insn, k.sew, 0, 4);
     r.rs1     = 0x1000;
     r.rs2     = 8;
     r.vstart  = 1;
-    Model m;
-    m.trap_unbuilt = true;
-    Completion c   = m.execute(r, mem);
-    bool trapped   = c.exception && c.cause == CAUSE_ILLEGAL_INSN;
-    check(trapped == k.trapped, std::string(k.what) + (k.trapped ? " traps" : " is built"));
-    if (trapped) check_eq(c.vstart, 0, std::string(k.what) + " completion vstart");
+    Model      m;
+    Completion c = m.execute(r, mem);
+    check(!(c.exception && c.cause == CAUSE_ILLEGAL_INSN), std::string(k.what) + " executes at vstart 1");
     Model full;
     r.vstart = 0;
     c        = full.execute(r, mem);
@@ -456,6 +455,399 @@ void test_memory() {
     check_eq(m.element(0, 8, 1), 0xa5, "vlm byte 1");
     check_eq(m.element(0, 8, 2), 0xff, "vlm tail agnostic");
   }
+}
+
+// ----------------------------------------------------------------------------
+// Indexed stores and segment accesses
+// ----------------------------------------------------------------------------
+
+// Initial memory contents, a function of the address
+uint8_t pattern(uint64_t address) { return uint8_t((address * 0x9e3779b1ull) >> 11); }
+
+uint64_t pattern_value(uint64_t address, unsigned bytes) {
+  uint64_t value = 0;
+  for (unsigned k = 0; k < bytes; k++) value |= uint64_t(pattern(address + k)) << (8 * k);
+  return value;
+}
+
+void fill_pattern(SparseMemory &mem, uint64_t start, uint64_t bytes) {
+  for (uint64_t address = start; address < start + bytes; address++)
+    mem.write8(address, pattern(address));
+}
+
+uint64_t low_bits(uint64_t value, unsigned bits) {
+  return bits >= 64 ? value : value & ((1ull << bits) - 1);
+}
+
+unsigned vlmax_of(unsigned sew, int lmul) {
+  return lmul >= 0 ? (kVlen / sew) << lmul : (kVlen / sew) >> -lmul;
+}
+
+unsigned group_regs(int emul) { return emul > 0 ? 1u << emul : 1u; }
+
+int log2_of(unsigned value) { return 31 - __builtin_clz(value); }
+
+// Register value of element i of field f, distinct across fields
+uint64_t register_value(unsigned field, unsigned i, unsigned bits) {
+  return low_bits(0x0102030405060708ull * (i + 1) + 0x1111111111111111ull * field, bits);
+}
+
+// Mask in v0 with bit i set where (0x6d >> i % 8) is odd
+constexpr uint8_t kMaskByte = 0x6d;
+
+bool mask_active(unsigned i) { return (kMaskByte >> (i % 8)) & 1; }
+
+// Every index EEW against every SEW and LMUL, ordered and unordered, with
+// distinct offsets, unmasked from vstart 0 and masked from vstart 1
+void test_scatter_widths() {
+  const uint64_t base = 0x40000;
+  for (unsigned sew = 8; sew <= 64; sew *= 2)
+    for (int lmul = -3; lmul <= 3; lmul++)
+      for (unsigned ieew = 8; ieew <= 64; ieew *= 2)
+        for (unsigned variant = 0; variant < 4; variant++) {
+          if (lmul < 0 && sew > (kElen >> -lmul)) continue;
+          const bool     ordered = variant & 1;
+          const bool     masked  = variant & 2;
+          const int      iemul   = lmul + log2_of(ieew) - log2_of(sew);
+          const uint32_t insn    = store(ieew, 8, 10, ordered ? INDEX_ORD : INDEX_UNORD, 16, !masked);
+          const std::string what = std::string(ordered ? "vsoxei" : "vsuxei") +
+                                   std::to_string(ieew) + " at e" + std::to_string(sew) +
+                                   " lmul log2 " + std::to_string(lmul) + (masked ? " masked" : "");
+          if (iemul < -3 || iemul > 3) {
+            check(illegal(request(insn, sew, lmul, 1)), what + ", index EMUL out of range");
+            continue;
+          }
+
+          // Offsets (5 i + 3) mod vl elements apart are distinct and fit
+          // the index width
+          const unsigned bytes = sew / 8;
+          unsigned       vl    = vlmax_of(sew, lmul);
+          if (ieew < 64) vl = std::min<unsigned>(vl, unsigned((1ull << ieew) / bytes));
+          auto offset = [&](unsigned i) { return uint64_t((5 * i + 3) % vl) * bytes; };
+          Model        m;
+          SparseMemory mem;
+          fill_pattern(mem, base, uint64_t(vl) * bytes);
+          for (unsigned i = 0; i < vl; i++) {
+            m.set_element(8, sew, i, register_value(0, i, sew));
+            m.set_element(16, ieew, i, offset(i));
+          }
+          for (unsigned k = 0; k < kVlenb; k++) m.set_byte(0, k, kMaskByte);
+          Request r = request(insn, sew, lmul, vl);
+          r.rs1     = base;
+          r.vstart  = masked ? 1 : 0;
+          Completion c = m.execute(r, mem);
+          check(!c.exception, what + " completes");
+          unsigned wrong = 0;
+          for (unsigned i = 0; i < vl; i++) {
+            uint64_t address = base + offset(i);
+            bool     written = (!masked || mask_active(i)) && i >= r.vstart;
+            uint64_t expect  = written ? register_value(0, i, sew) : pattern_value(address, bytes);
+            if (mem.read(address, bytes) != expect) wrong++;
+          }
+          check_eq(wrong, 0, what + ", elements that differ in memory");
+        }
+}
+
+void test_scatter_cases() {
+  const uint64_t base = 0x50000;
+
+  // Offsets are zero-extended, never sign-extended
+  {
+    Model        m;
+    SparseMemory mem;
+    m.set_element(8, 64, 0, 0x1111);
+    m.set_element(8, 64, 1, 0x2222);
+    m.set_element(16, 8, 0, 0xf8);
+    m.set_element(16, 8, 1, 0x80);
+    Request r = request(store(8, 8, 10, INDEX_UNORD, 16), 64, 0, 2);
+    r.rs1     = base;
+    m.execute(r, mem);
+    check_eq(mem.read(base + 0xf8, 8), 0x1111, "vsuxei8 offset 0xf8 adds 248");
+    check_eq(mem.read(base + 0x80, 8), 0x2222, "vsuxei8 offset 0x80 adds 128");
+    m.set_element(16, 32, 0, 0xfffffff8u);
+    r.insn = store(32, 8, 10, INDEX_ORD, 16);
+    r.vl   = 1;
+    m.execute(r, mem);
+    check_eq(mem.read(base + 0xfffffff8ull, 8), 0x1111, "vsoxei32 offset 0xfffffff8 zero-extended");
+    check_eq(mem.read(base - 8, 8), 0, "vsoxei32 offset not sign-extended");
+  }
+
+  // Repeated addresses land in element order, and a partial overlap keeps
+  // the bytes of the earlier element that the later one does not cover
+  for (unsigned ordered = 0; ordered < 2; ordered++) {
+    Model        m;
+    SparseMemory mem;
+    const char  *name = ordered ? "vsoxei16" : "vsuxei16";
+    for (unsigned i = 0; i < 8; i++) {
+      m.set_element(8, 64, i, register_value(0, i, 64));
+      m.set_element(16, 16, i, i < 6 ? 0x40 : 0x44);
+    }
+    Request r = request(store(16, 8, 10, ordered ? INDEX_ORD : INDEX_UNORD, 16), 64, 0, 8);
+    r.rs1     = base;
+    m.execute(r, mem);
+    check_eq(mem.read(base + 0x40, 4), register_value(0, 5, 32),
+             std::string(name) + " repeated address, low word from element 5");
+    check_eq(mem.read(base + 0x44, 8), register_value(0, 7, 64),
+             std::string(name) + " repeated address, element 7 last");
+  }
+
+  // A fault at element 3 writes elements 0 to 2 only. A masked element whose
+  // address faults raises nothing.
+  {
+    Model        m;
+    SparseMemory mem;
+    const uint64_t bad = 0x60000;
+    mem.fault_page(bad, CAUSE_LOAD_PAGE_FAULT, CAUSE_STORE_PAGE_FAULT);
+    const uint64_t offsets[8] = {0x100, 0x108, bad - base + 0x10, 0x110, bad - base, 0x118, 0x120, 0x128};
+    for (unsigned i = 0; i < 8; i++) {
+      m.set_element(8, 64, i, register_value(0, i, 64));
+      m.set_element(16, 64, i, offsets[i]);
+    }
+    m.set_byte(0, 0, 0xfb);  // element 2 inactive
+    Request r = request(store(64, 8, 10, INDEX_ORD, 16, false), 64, 0, 8);
+    r.rs1     = base;
+    Completion c = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_STORE_PAGE_FAULT, "vsoxei64 fault cause");
+    check_eq(c.vstart, 4, "vsoxei64 fault at element 4, masked element 2 skipped");
+    check_eq(mem.read(base + 0x110, 8), register_value(0, 3, 64), "vsoxei64 element 3 stored");
+    check_eq(mem.read(base + 0x118, 8), 0, "vsoxei64 element 5 not stored");
+
+    r.insn   = store(64, 8, 10, INDEX_UNORD, 16, false);
+    r.vstart = 4;
+    mem.clear_faults();
+    c = m.execute(r, mem);
+    check(!c.exception, "vsuxei64 restart at vstart 4");
+    check_eq(mem.read(bad, 8), register_value(0, 4, 64), "restart stores element 4");
+    check_eq(mem.read(base + 0x128, 8), register_value(0, 7, 64), "restart stores element 7");
+    check_eq(mem.read(bad + 0x10, 8), 0, "restart leaves inactive element 2");
+  }
+
+  // A poisoned data word yields to an address fault at its element, and a
+  // poisoned index word does not
+  {
+    SparseMemory mem;
+    mem.fault_page(0x70000, CAUSE_LOAD_PAGE_FAULT, CAUSE_STORE_PAGE_FAULT);
+    Request r = request(store(64, 8, 10), 64, 0, 8);
+    r.rs1     = 0x70000 - 24;
+    Model m;
+    m.inject_fault_element = 3;
+    m.inject_fault_cause   = CAUSE_HARDWARE_ERROR;
+    m.inject_fault_data    = true;
+    Completion c           = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_STORE_PAGE_FAULT && c.vstart == 3,
+          "poisoned data word at a faulting element reports the page fault");
+    m.inject_fault_element = 2;
+    m.inject_fault_cause   = CAUSE_HARDWARE_ERROR;
+    m.inject_fault_data    = true;
+    c                      = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_HARDWARE_ERROR && c.vstart == 2,
+          "poisoned data word below the faulting element");
+    m.inject_fault_element = 3;
+    m.inject_fault_cause   = CAUSE_HARDWARE_ERROR;
+    c                      = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_HARDWARE_ERROR && c.vstart == 3,
+          "poisoned address word at a faulting element");
+    c = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_STORE_PAGE_FAULT, "injection lasts one instruction");
+  }
+}
+
+// Address of field f of segment i for each addressing mode, the indexed
+// forms with the segments in reverse order
+struct SegmentShape {
+  Mop      mop;
+  int64_t  stride;  // strided
+  unsigned ieew;    // indexed
+};
+
+uint64_t segment_address(const SegmentShape &s, uint64_t base, unsigned nf, unsigned bytes,
+                         unsigned i, unsigned f, unsigned vl) {
+  if (s.mop == UNIT) return base + uint64_t(i * nf + f) * bytes;
+  if (s.mop == STRIDED) return base + uint64_t(int64_t(i) * s.stride) + f * bytes;
+  return base + uint64_t(vl - 1 - i) * nf * bytes + f * bytes;
+}
+
+// Unit-stride, strided and indexed segment loads and stores of 2 to 8
+// fields at every EEW, masked from vstart 1 with either mask policy
+void test_segment_forms() {
+  const uint64_t base = 0x80000;
+  const SegmentShape shapes[] = {{UNIT, 0, 0}, {STRIDED, 0, 0}, {STRIDED, -1, 0},
+                                 {INDEX_UNORD, 0, 16}, {INDEX_ORD, 0, 8}};
+  for (const SegmentShape &shape : shapes)
+    for (unsigned eew = 8; eew <= 64; eew *= 2)
+      for (unsigned nf = 2; nf <= 8; nf++)
+        for (int lmul = -1; lmul <= 2; lmul++)
+          for (unsigned variant = 0; variant < 3; variant++) {
+            const bool indexed = shape.mop == INDEX_UNORD || shape.mop == INDEX_ORD;
+            // Data EEW is the instruction's, or SEW for indexed forms
+            const unsigned sew   = eew;
+            const int      emul  = lmul;
+            const unsigned regs  = group_regs(emul);
+            if (nf * regs > 8) continue;
+            if (lmul < 0 && sew > (kElen >> -lmul)) continue;
+            const unsigned bytes = eew / 8;
+            const int      iemul = lmul + log2_of(shape.ieew ? shape.ieew : eew) - log2_of(sew);
+            if (iemul < -3 || iemul > 3) continue;
+            const bool     masked = variant > 0;
+            const bool     vma    = variant == 2;
+            unsigned vl = std::min(vlmax_of(sew, lmul), 24u);
+            if (indexed && shape.ieew == 8) vl = std::min(vl, 255u / (nf * bytes));
+            SegmentShape s = shape;
+            if (s.mop == STRIDED) s.stride = s.stride < 0 ? -int64_t(nf * bytes) - 3 : nf * bytes + 5;
+
+            const unsigned index_eew = indexed ? shape.ieew : eew;
+            const unsigned index_reg = 24;
+            const Mop      mop       = shape.mop;
+            const unsigned rs2_vs2   = indexed ? index_reg : (mop == STRIDED ? 11 : 0);
+            const uint32_t load_insn  = load(index_eew, 8, 10, mop, rs2_vs2, !masked, nf);
+            const uint32_t store_insn = store(index_eew, 8, 10, mop, rs2_vs2, !masked, nf);
+            const std::string what = "nf " + std::to_string(nf) + " e" + std::to_string(eew) +
+                                     " lmul log2 " + std::to_string(lmul) + " mop " +
+                                     std::to_string(unsigned(mop)) +
+                                     (masked ? (vma ? " masked ma" : " masked mu") : "");
+            const uint64_t start = s.stride < 0 ? base + 0x4000 : base;
+
+            Model        m;
+            SparseMemory mem;
+            fill_pattern(mem, start - 0x800, 0x1000);
+            for (unsigned k = 0; k < kVlenb; k++) m.set_byte(0, k, kMaskByte);
+            for (unsigned reg = 8; reg < 8 + nf * regs; reg++)
+              for (unsigned k = 0; k < kVlenb; k++) m.set_byte(reg, k, uint8_t(0xa0 + reg));
+            if (indexed)
+              for (unsigned i = 0; i < vl; i++)
+                m.set_element(index_reg, shape.ieew, i, uint64_t(vl - 1 - i) * nf * bytes);
+
+            // Load: active segments from memory, inactive ones kept or ones,
+            // the tail kept under tu
+            Request r = request(load_insn, sew, lmul, vl, false, vma);
+            r.rs1     = start;
+            r.rs2     = uint64_t(s.stride);
+            r.vstart  = masked ? 1 : 0;
+            Completion c = m.execute(r, mem);
+            check(!c.exception, what + " load completes");
+            unsigned wrong = 0;
+            for (unsigned f = 0; f < nf; f++)
+              for (unsigned i = 0; i < regs * kVlen / eew; i++) {
+                uint64_t kept = low_bits(0x0101010101010101ull * (0xa0 + 8 + f * regs + (i * bytes) / kVlenb), eew);
+                uint64_t expect;
+                if (i < r.vstart || i >= vl) expect = kept;
+                else if (masked && !mask_active(i)) expect = vma ? low_bits(~0ull, eew) : kept;
+                else expect = pattern_value(segment_address(s, start, nf, bytes, i, f, vl), bytes);
+                if (m.element(8 + f * regs, eew, i) != expect) wrong++;
+              }
+            check_eq(wrong, 0, what + " load, register elements that differ");
+
+            // Store the loaded fields back to a clean copy of memory
+            SparseMemory out;
+            fill_pattern(out, start - 0x800, 0x1000);
+            for (unsigned f = 0; f < nf; f++)
+              for (unsigned i = 0; i < vl; i++) m.set_element(8 + f * regs, eew, i, register_value(f, i, eew));
+            r.insn = store_insn;
+            c      = m.execute(r, out);
+            check(!c.exception, what + " store completes");
+            wrong = 0;
+            for (unsigned f = 0; f < nf; f++)
+              for (unsigned i = 0; i < vl; i++) {
+                uint64_t address = segment_address(s, start, nf, bytes, i, f, vl);
+                bool     written = i >= r.vstart && (!masked || mask_active(i));
+                uint64_t expect = written ? register_value(f, i, eew) : pattern_value(address, bytes);
+                if (out.read(address, bytes) != expect) wrong++;
+              }
+            check_eq(wrong, 0, what + " store, memory elements that differ");
+          }
+}
+
+// A fault in the last field of segment 5 keeps every field of segment 5 and
+// above, in the registers or in memory. Fault-only-first trims vl to 5 and
+// traps only when segment 0 faults.
+void test_segment_traps() {
+  const uint64_t page   = 0x90000;
+  const unsigned bytes  = 2;
+  const unsigned vl     = 16;
+  const unsigned faulty = 5;
+  const Mop      modes[] = {UNIT, STRIDED, INDEX_ORD};
+  for (Mop mop : modes)
+    for (unsigned nf = 2; nf <= 8; nf++)
+      for (unsigned first_only = 0; first_only < 2; first_only++) {
+        if (first_only && mop != UNIT) continue;
+        const unsigned size   = nf * bytes;
+        const uint64_t stride = mop == UNIT ? size : size + 6;
+        const uint64_t start  = page - (faulty * stride + (nf - 1) * bytes);
+        const std::string what = std::string(first_only ? "ff " : "") + "nf " + std::to_string(nf) +
+                                 " mop " + std::to_string(unsigned(mop));
+        const unsigned rs2_vs2 = mop == INDEX_ORD ? 24 : mop == STRIDED ? 11 : first_only ? kLumopFirst : 0;
+        uint32_t insn = load(mop == INDEX_ORD ? 64 : 16, 8, 10, mop, rs2_vs2, true, nf);
+
+        Model        m;
+        SparseMemory mem;
+        fill_pattern(mem, start - 0x1000, 0x3000);
+        mem.fault_page(page, CAUSE_LOAD_PAGE_FAULT, CAUSE_STORE_PAGE_FAULT);
+        for (unsigned reg = 8; reg < 8 + nf; reg++)
+          for (unsigned k = 0; k < kVlenb; k++) m.set_byte(reg, k, uint8_t(0xa0 + reg));
+        for (unsigned i = 0; i < vl; i++) m.set_element(24, 64, i, i * stride);
+        Request r = request(insn, 16, 0, vl, true, true);
+        r.rs1     = start;
+        r.rs2     = stride;
+        Completion c = m.execute(r, mem);
+        if (first_only) {
+          check(!c.exception && c.vl_trimmed && c.vl == faulty, what + " trims vl to the faulting segment");
+        } else {
+          check(c.exception && c.cause == CAUSE_LOAD_PAGE_FAULT && c.vstart == faulty,
+                what + " traps at the faulting segment");
+        }
+        unsigned wrong = 0;
+        for (unsigned f = 0; f < nf; f++)
+          for (unsigned i = 0; i < kVlen / 16; i++) {
+            uint64_t expect = i < faulty ? pattern_value(start + i * stride + f * bytes, bytes)
+                                         : 0x0101u * (0xa0 + 8 + f);
+            if (m.element(8 + f, 16, i) != expect) wrong++;
+          }
+        check_eq(wrong, 0, what + " load, register elements that differ");
+
+        if (first_only) {
+          // Segment 0 with its last field on the faulting page traps
+          for (unsigned k = 0; k < kVlenb; k++) m.set_byte(8, k, 0xa8);
+          r.rs1 = page - (nf - 1) * bytes;
+          c     = m.execute(r, mem);
+          check(c.exception && c.cause == CAUSE_LOAD_PAGE_FAULT && c.vstart == 0,
+                what + " traps when segment 0 faults");
+          check_eq(m.element(8, 16, 0), 0x0101u * 0xa8, what + " keeps field 0 of segment 0");
+
+          // A hardware error traps at any segment
+          r.rs1                  = start;
+          m.inject_fault_element = 2;
+          m.inject_fault_cause   = CAUSE_HARDWARE_ERROR;
+          c                      = m.execute(r, mem);
+          check(c.exception && c.cause == CAUSE_HARDWARE_ERROR && c.vstart == 2,
+                what + " hardware error at segment 2 traps");
+          continue;
+        }
+
+        // Store: segments below 5 reach memory, nothing of segment 5 does
+        for (unsigned f = 0; f < nf; f++)
+          for (unsigned i = 0; i < vl; i++) m.set_element(8 + f, 16, i, register_value(f, i, 16));
+        r.insn = store(mop == INDEX_ORD ? 64 : 16, 8, 10, mop, rs2_vs2, true, nf);
+        c      = m.execute(r, mem);
+        check(c.exception && c.cause == CAUSE_STORE_PAGE_FAULT && c.vstart == faulty,
+              what + " store traps at the faulting segment");
+        wrong = 0;
+        for (unsigned f = 0; f < nf; f++)
+          for (unsigned i = 0; i <= faulty; i++) {
+            uint64_t address = start + i * stride + f * bytes;
+            if (address >= page) continue;
+            uint64_t expect = i < faulty ? register_value(f, i, 16) : pattern_value(address, bytes);
+            if (mem.read(address, bytes) != expect) wrong++;
+          }
+        check_eq(wrong, 0, what + " store, memory elements that differ");
+
+        // The restart from vstart 5 stores the rest
+        mem.clear_faults();
+        r.vstart = faulty;
+        c        = m.execute(r, mem);
+        check(!c.exception, what + " store restarts");
+        check_eq(mem.read(start + (vl - 1) * stride + (nf - 1) * bytes, bytes),
+                 register_value(nf - 1, vl - 1, 16), what + " restart stores the last field");
+      }
 }
 
 // ----------------------------------------------------------------------------
@@ -697,11 +1089,10 @@ void test_fp_reductions() {
     check_eq(c.fflags, 0, "vfwredosum subnormal exact");
   }
   {
-    // Built: every FP reduction executes where the unit's unbuilt forms trap
+    // Every FP reduction executes
     for (unsigned f6 : {0x01u, 0x03u, 0x05u, 0x07u, 0x31u, 0x33u}) {
-      Model m;
-      m.trap_unbuilt = true;
-      Completion c   = reduce(m, f6, 32, 0, 4);
+      Model      m;
+      Completion c = reduce(m, f6, 32, 0, 4);
       check(!c.exception && c.modeled, "FP reduction funct6 " + std::to_string(f6) + " executes");
     }
   }
@@ -843,8 +1234,12 @@ void test_fp_reductions() {
 int main() {
   test_integer();
   test_illegal();
-  test_unbuilt();
+  test_forms_execute();
   test_memory();
+  test_scatter_widths();
+  test_scatter_cases();
+  test_segment_forms();
+  test_segment_traps();
   test_fp();
   test_fp_more();
   test_fp_reductions();

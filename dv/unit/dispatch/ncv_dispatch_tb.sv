@@ -83,11 +83,7 @@ module ncv_dispatch_tb
   assign flush.all    = flush_all_i;
   assign flush.rob_id = flush_rob_id_i;
 
-  // The decoder is checked against the whole ISA, including instructions
-  // whose execution units are not built yet
-  ncv_dispatch #(
-      .AllowUnbuilt(1'b1)
-  ) u_dut (
+  ncv_dispatch u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .dispatch_valid_i(dispatch_valid_i),
