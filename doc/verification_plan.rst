@@ -91,12 +91,8 @@ Where it is a source of any other instruction, the destination is poisoned,
 so its value, fflags, vxsat and scalar are not compared. The interface does
 not define them for that case.
 
-Instructions that the interface lists as not built are kept in one table
-(``dv/model/ncv_unbuilt.h``). When the harness runs the model, these
-complete with cause 2 and vstart 0. The Spike comparison runs the model
-without the table, and ``+model_full`` runs a top-level test against it.
 The memory tests count the committed accesses of each form and fail when a
-form they aim at completed as not built.
+form they aim at was never committed.
 
 Every test ends with a failure when 20,000 cycles pass without a completion or
 a commit, or after 200,000 cycles. RTL assertions stay enabled and stop the
@@ -246,6 +242,61 @@ checks. Rows that differ only in the seed share a line.
    * - ``poison_store``
      - Poisoned data word of a ``vse64.v`` (cause 19 at the element, only the
        elements below written)
+   * - ``mem_matrix_strided_s1``
+     - Strided loads and stores at every EEW and every LMUL, each point
+       twice, masked, once tail-undisturbed and once tail-agnostic, with the
+       mask policy alternating so that all four policy pairs are drawn
+   * - ``mem_matrix_indexed_s1``
+     - As ``mem_matrix_strided_s1`` for ordered and unordered gathers and
+       scatters at every index EEW and every LMUL
+   * - ``mem_matrix_segment_s1``, ``mem_matrix_segment_s2``,
+       ``mem_matrix_segment_s3``, ``mem_matrix_segment_s8``
+     - As ``mem_matrix_strided_s1`` for unit-stride and strided segment
+       loads and stores, with a random legal field count at each point
+   * - ``mem_matrix_segment_indexed_s1``
+     - As ``mem_matrix_segment_s1`` for ordered and unordered indexed segment
+       loads and stores
+   * - ``mem_backpressure_s1``, ``mem_backpressure_s2``,
+       ``mem_backpressure_s4``
+     - Every load and store form, six times each, with AR, AW and W ready one
+       cycle in four, R and B idle six cycles in ten, latency 1 to 300
+       cycles, a slow MMU, TLB flushes, two faulting pages and two read error
+       blocks (``mem_backpressure_s2`` with ``+w_after_aw``)
+   * - ``mem_faults_forms``
+     - Page fault, access fault, SLVERR and DECERR at element 0 and at a
+       later element of an ordered gather, an unordered scatter, strided and
+       indexed segment loads and stores, a ``vle32.v`` and ``vse32.v`` element
+       across a page boundary, a segment whose later field faults, and a
+       strided access whose faulting element is masked off, on shuffled
+       physical pages, each restarted from vstart and compared with the run
+       without faults
+   * - ``fault_first_gather``
+     - Fault-only-first loads with SLVERR, DECERR and a page-straddling
+       element, a segment form, and masked-off elements before the fault,
+       beside gathers with a fault at the same elements
+   * - ``reset_traffic_stores``, ``reset_traffic_stores_s4``,
+       ``reset_traffic_stores_s9``
+     - Unit and interconnect reset while stores of every form wait for
+       commit and loads of every form have reads outstanding, then an APB
+       access in the first cycle and a checked run of every form
+   * - ``poison_store_forms``
+     - Poisoned data words read by a strided store, an unordered scatter and
+       a unit-stride segment store (cause 19 at the element or segment)
+
+The tests from ``mem_matrix_strided_s1`` to ``poison_store_forms`` store the
+destination group of every load to its own place in memory right after the
+load, so each load's elements, tail and inactive elements included, are
+compared with the model and not only the final registers. Before each masked
+access ``v0`` is loaded from a table of random bytes, and v0 is never part of
+a data or index group. Index groups are clamped below 16 KiB with
+``vand.vx``. The 4 KiB data pages of these tests are mapped to physical
+pages in shuffled order, so an element that crosses a page is only right
+when both of its translations are used. The fault tests give each case its
+own 32 KiB region. The trap or trimmed vl that each fault case must take is derived from the
+way the case is built (the page, block and element of the fault) and is
+checked in addition to the model's completion. A SLVERR or DECERR on a write
+is not precise, so those store cases check the count of ``WR_ERR`` events
+instead of a trap.
 
 4 Cover points
 ==============
@@ -263,15 +314,25 @@ one. A case counts as covered only when a passing test reaches it.
      - Status
    * - Fault on element 0 of a fault-only-first load (trap, vstart 0)
      - ``fault_first``
-     - Reached by ``vle32ff.v`` and ``vle64ff.v``, which pass their checks.
-       The test fails on its segment forms (not built). The V extension has
-       no fault-only-first gather, so the loads are unit-stride.
+     - Reached by ``vle32ff.v``, ``vle64ff.v`` and the segment forms
+       ``vlseg3e16ff.v``, ``vlseg2e64ff.v`` and ``vlseg4e16ff.v``. The V
+       extension has no fault-only-first gather, so the loads are unit-stride
+       (``fault_first_gather`` places the same faults in gathers, which trap).
    * - Fault on a later element of a fault-only-first load (vl trimmed)
      - ``fault_first``
      - As above
+   * - Fault on element 0 versus a later element of a fault-only-first
+       gather
+     - ``fault_first_gather``
+     - Covered, read as follows because the V extension has no
+       fault-only-first indexed load. The same fault positions are placed in
+       fault-only-first unit-stride and segment loads (trap at element 0,
+       trim later, with SLVERR, DECERR, a page-straddling element and
+       masked-off elements) and in ``vluxei64.v`` and ``vloxei64.v``
+       gathers, which must trap precisely at either element and never trim.
    * - Kill while a gather is half returned
      - ``kill_gather``
-     - Not reached, because indexed loads are not built
+     - Covered
    * - vl = 0
      - ``vl_zero_vstart``
      - Covered
@@ -280,20 +341,36 @@ one. A case counts as covered only when a passing test reaches it.
      - Covered
    * - Ordered scatter with repeated addresses
      - ``scatter_repeat``
-     - Not reached, because indexed stores are not built
+     - Covered
    * - Double-bit error in a source of a chained instruction
      - ``secded_double``, ``secded_fma``
      - Covered by ``secded_double``, which checks from the selection events
        that the consumer leaves its queue before its producer completes.
        ``secded_fma`` fails on the vstart of its completion.
    * - Tail and mask policies at LMUL 8
-     - ``policy_lmul8``
-     - Reached by masked ``vadd.vv`` and ``vmul.vv`` at LMUL 8 under every
-       vta and vma, which pass their checks. The test fails on its indexed
-       cases (not built).
+     - ``policy_lmul8``, ``mem_matrix_strided_s1``,
+       ``mem_matrix_indexed_s1``
+     - Covered by masked ``vadd.vv`` and ``vmul.vv`` and by masked strided
+       and indexed accesses at LMUL 8 under all four policy pairs. An index
+       EMUL below 1 cannot occur at LMUL 8 (index EEW / SEW is at least
+       1/8), so fractional index EMUL is covered at LMUL 1 and below.
    * - Fractional-EMUL indices
-     - ``policy_lmul8``, ``mem_indexed_s1``
-     - Not reached, because indexed accesses are not built
+     - ``policy_lmul8``, ``mem_indexed_s1``, ``mem_matrix_indexed_s1``
+     - Covered
+   * - Element across a page boundary, both pages translated
+     - ``mem_faults_forms``, every ``mem_matrix`` test
+     - Covered. The data pages are mapped to shuffled physical pages.
+   * - Fault in a later field of a segment
+     - ``mem_faults_forms``
+     - Covered (vlseg3e64.v and vsseg3e64.v with field 1 on the faulting
+       page or block)
+   * - Fault under a masked-off element
+     - ``mem_faults_forms``, ``fault_first_gather``
+     - Covered (no trap, or a trim at the next active element)
+   * - Reset while stores wait for commit and reads are outstanding
+     - ``reset_traffic_stores``
+     - Covered. A reset while committed stores are still being written is
+       not tested, as section 6 states.
    * - Commit and kill-all in one cycle
      - ``random_fp_reduction_kill_all_s2``
      - Covered (two cycles with ``+verbose``)
@@ -356,13 +433,12 @@ figure and its result from ``make test``.
      - ``vluxei64.v`` at SEW 64 and LMUL 8, indices uniform over 1 MiB, TLB
        hits, in elements per cycle to the VRF write of the last word
      - >= 0.75
-     - Not measured, because indexed loads are not built
+     - 0.556, not met (0.477 for the simple loop)
    * - ``reads_outstanding``
      - Most AR IDs outstanding for a stream of ``vle64.v`` at LMUL 2 and for
        one ``vluxei64.v`` at LMUL 8, with memory answering after 400 cycles
      - 48
-     - 15 for the stream, not met. The gather is not measured, because
-       indexed loads are not built.
+     - 15 for the stream, not met. 48 for the gather, met.
 
 The VRF write of a loaded word is taken as the edge before the first cycle in
 which the word appears in a macro. Every 8-byte word of the stream is random,
@@ -375,8 +451,6 @@ The following are not covered by any passing top-level test.
 
 * Single-bit and double-bit errors in the load and store buffers are not
   injected, because the buffers are not reached by the VPI probes.
-* A poisoned index word has a test (``poison_index``) that cannot reach it
-  while indexed accesses are not built.
 * Reserved frm is not drawn in ``random_fp_s1``. Only the directed cases of
   ``illegal`` cover it.
 * The fflags, vxsat and scalar result of an instruction that completes with a
@@ -385,5 +459,9 @@ The following are not covered by any passing top-level test.
 * A resolve and a commit in one cycle are not drawn unless
   ``+resolve_commit_same`` is given, because the interface does not order
   them.
+* A reset of the unit and the interconnect while committed stores are
+  still being written is not tested. The host model keeps every committed
+  byte pending until it is written, and the interface does not state what
+  memory holds for a committed store whose writes a reset drops.
 * Line, branch and cover-point coverage is measured by ``make coverage``,
   outside CI.

@@ -443,31 +443,6 @@ bool test_random_fp(Harness &h) {
   return finish(h);
 }
 
-// Every load and store form of the V extension, each form picked in turn
-const std::vector<std::string> kEveryForm = {
-    "unit-stride load",
-    "unit-stride store",
-    "strided load",
-    "strided store",
-    "ordered indexed load",
-    "ordered indexed store",
-    "unordered indexed load",
-    "unordered indexed store",
-    "unit-stride segment load",
-    "unit-stride segment store",
-    "strided segment load",
-    "strided segment store",
-    "ordered indexed segment load",
-    "ordered indexed segment store",
-    "unordered indexed segment load",
-    "unordered indexed segment store",
-    "whole-register load",
-    "whole-register store",
-    "mask load",
-    "mask store",
-    "fault-only-first load",
-    "fault-only-first segment load",
-};
 
 // Runs the program and fails unless every committed access executed and
 // each of the forms named did
@@ -526,10 +501,12 @@ bool test_fault_first(Harness &h) {
   uint64_t access  = kData + 0x5000;
   uint64_t segment = kData + 0x7000;
   uint64_t plain   = kData + 0x9000;
+  uint64_t partial = kData + 0xb000;
   h.pages.set_fault(page, 1);
   h.pages.set_fault(access, 2);
   h.pages.set_fault(segment, 1);
   h.pages.set_fault(plain, 1);
+  h.pages.set_fault(partial, 1);
   unsigned later = unsigned(h.rng.range(1, 63));
   struct Expected {
     size_t   prog;
@@ -554,6 +531,12 @@ bool test_fault_first(Harness &h) {
        5);
   push(make(load(64, 16, 10, UNIT, kLumopFirst, true, 2), 64, 2, 32, false, false, segment - 8), 13,
        0);
+
+  // vlseg4e16ff with segment 3 across the page boundary trims vl to 3, and
+  // fields 0 and 1 of segment 3, on the good page, keep their old values.
+  // It has its own page, because the host maps a page once a load traps on it.
+  push(make(load(16, 24, 10, UNIT, kLumopFirst, true, 4), 16, 0, 32, true, true, partial - 8 * 3 - 4),
+       0, 3);
 
   // An ordinary load over a page fault traps at its element
   push(make(load(64, 24, 10), 64, 3, 64, true, true, plain - 8 * 5), 13, 5);
@@ -1594,6 +1577,15 @@ const std::map<std::string, TestFunction> &tests() {
       {"random_fp_reduction_spec", test_random_fp_reduction_spec},
       {"random_fp_reduction_kill_all", test_random_fp_reduction_kill_all},
       {"ras_collisions", test_ras_collisions},
+      {"mem_matrix_strided", test_mem_matrix_strided},
+      {"mem_matrix_indexed", test_mem_matrix_indexed},
+      {"mem_matrix_segment", test_mem_matrix_segment},
+      {"mem_matrix_segment_indexed", test_mem_matrix_segment_indexed},
+      {"mem_backpressure", test_mem_backpressure},
+      {"mem_faults_forms", test_mem_faults_forms},
+      {"fault_first_gather", test_fault_first_gather},
+      {"reset_traffic_stores", test_reset_traffic_stores},
+      {"poison_store_forms", test_poison_store_forms},
   };
   return registry;
 }

@@ -8,6 +8,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <vector>
 
 namespace tb {
 
@@ -34,5 +35,42 @@ bool test_random_fp_reduction(Harness &h);
 bool test_random_fp_reduction_spec(Harness &h);
 bool test_random_fp_reduction_kill_all(Harness &h);
 bool test_ras_collisions(Harness &h);
+
+// Form, fault and traffic tests of tb_tests_mem.cpp
+bool test_mem_matrix_strided(Harness &h);
+bool test_mem_matrix_indexed(Harness &h);
+bool test_mem_matrix_segment(Harness &h);
+bool test_mem_matrix_segment_indexed(Harness &h);
+bool test_mem_backpressure(Harness &h);
+bool test_mem_faults_forms(Harness &h);
+bool test_fault_first_gather(Harness &h);
+bool test_reset_traffic_stores(Harness &h);
+bool test_poison_store_forms(Harness &h);
+
+// Every load and store form of the V extension, as the harness names them
+inline const std::vector<std::string> kEveryForm = {
+    "unit-stride load",
+    "unit-stride store",
+    "strided load",
+    "strided store",
+    "ordered indexed load",
+    "ordered indexed store",
+    "unordered indexed load",
+    "unordered indexed store",
+    "unit-stride segment load",
+    "unit-stride segment store",
+    "strided segment load",
+    "strided segment store",
+    "ordered indexed segment load",
+    "ordered indexed segment store",
+    "unordered indexed segment load",
+    "unordered indexed segment store",
+    "whole-register load",
+    "whole-register store",
+    "mask load",
+    "mask store",
+    "fault-only-first load",
+    "fault-only-first segment load",
+};
 
 }  // namespace tb

@@ -1,0 +1,1003 @@
+// ============================================================================
+// tb_tests_mem.cpp
+// Load and store form, fault and traffic tests
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "ncv_encode.h"
+#include "ncv_ras_regs.h"
+#include "tb_harness.h"
+#include "tb_tests.h"
+#include "tb_vpi.h"
+
+namespace tb {
+
+using namespace ncv::enc;
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Address map
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kData       = 0x80000000ull;   // 64 KiB of operands, 4 KiB pages
+constexpr uint64_t kDataPhys   = 0x1280000000ull;
+constexpr uint64_t kDataBytes  = 64 * 1024;
+constexpr uint64_t kInit       = 0x81000000ull;   // register images
+constexpr uint64_t kMaskTable  = 0x81002000ull;   // random mask bytes, never stored to
+constexpr uint64_t kIndexTable = 0x81004000ull;   // index vectors and masks of the fault cases
+constexpr uint64_t kCaseMasks  = 0x81006000ull;
+constexpr uint64_t kHuge       = 0x100000000ull;  // 32 KiB used of one 1 GiB page
+constexpr uint64_t kHugePhys   = 0x8000000000ull;
+constexpr uint64_t kDump       = 0x98000000ull;   // register dumps after each load
+constexpr uint64_t kDumpBytes  = 1ull << 20;
+constexpr uint64_t kCases      = 0xd0000000ull;   // 32 KiB per fault case
+constexpr uint64_t kCaseBytes  = 0x8000;
+constexpr uint64_t kCasesPhys  = 0x2000000000ull;
+
+ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
+                  bool vma = false, uint64_t rs1 = 0, uint64_t rs2 = 0) {
+  ncv::Request r;
+  r.insn  = insn;
+  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
+  r.vl    = vl;
+  r.rs1   = rs1;
+  r.rs2   = rs2;
+  return r;
+}
+
+// The data pages sit on physical pages in shuffled order, with a gap after
+// each, so that a page-crossing element needs both of its translations
+void memory_map(Harness &h) {
+  unsigned              pages = unsigned(kDataBytes / 4096);
+  std::vector<uint64_t> frames(pages);
+  for (unsigned k = 0; k < pages; k++) frames[k] = kDataPhys + 4096ull * 2 * k;
+  for (unsigned k = pages; k > 1; k--) std::swap(frames[k - 1], frames[h.rng.below(k)]);
+  for (unsigned k = 0; k < pages; k++) h.pages.map(kData + 4096ull * k, frames[k], 4096, PAGE_4K);
+  h.pages.map(kInit, kInit, 0x8000, PAGE_4K);
+  h.pages.map(kDump, kDump, kDumpBytes, PAGE_4K);
+  h.pages.map(kHuge, kHugePhys, 1ull << 30, PAGE_1G);
+}
+
+// Maps count regions of 32 KiB from kCases onto shuffled physical pages
+void map_cases(Harness &h, unsigned count) {
+  unsigned              pages = count * unsigned(kCaseBytes / 4096);
+  std::vector<uint64_t> frames(pages);
+  for (unsigned k = 0; k < pages; k++) frames[k] = kCasesPhys + 4096ull * 2 * k;
+  for (unsigned k = pages; k > 1; k--) std::swap(frames[k - 1], frames[h.rng.below(k)]);
+  for (unsigned k = 0; k < pages; k++) h.pages.map(kCases + 4096ull * k, frames[k], 4096, PAGE_4K);
+}
+
+// Physical address of a mapped virtual address, whatever the page's faults
+uint64_t physical(Harness &h, uint64_t vaddr) {
+  uint64_t         base  = 0;
+  const PageEntry *entry = h.pages.lookup(vaddr, &base);
+  return entry ? (entry->ppn << 12) + (vaddr - base) : 0;
+}
+
+std::vector<uint8_t> random_bytes(Harness &h, size_t count) {
+  std::vector<uint8_t> bytes(count);
+  for (auto &byte : bytes) byte = uint8_t(h.rng.next());
+  return bytes;
+}
+
+void fill_memory(Harness &h) {
+  h.preload(kData, random_bytes(h, kDataBytes));
+  h.preload(kHuge, random_bytes(h, kDataBytes / 2));
+  h.preload(kMaskTable, random_bytes(h, 4096));
+}
+
+void init_registers(Harness &h) {
+  h.preload(kInit, random_bytes(h, 32 * 64));
+  for (unsigned reg = 0; reg < 32; reg += 8)
+    h.program.push_back({make(load_whole(64, reg, 10, 8), 64, 0, 0, false, false,
+                              kInit + reg * 64)});
+}
+
+// Stores registers one at a time to the next free slot of the dump area, so
+// every load's destination group is compared with the model's through memory
+struct DumpArea {
+  uint64_t next = kDump;
+
+  void registers(Harness &h, unsigned first, unsigned count) {
+    for (unsigned reg = first; reg < first + count; reg++) {
+      h.checker.expect(next < kDump + kDumpBytes, 0, "register dump area exhausted");
+      if (h.verbose)
+        std::printf("program %zu: dump of v%u to %llx\n", h.program.size(), reg,
+                    (unsigned long long)next);
+      h.program.push_back({make(store_whole(reg, 10, 1), 64, 0, 0, false, false, next)});
+      next += 64;
+    }
+  }
+};
+
+bool finish(Harness &h) {
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  if (!h.checker.failed()) h.final_checks();
+  return !h.checker.failed();
+}
+
+bool finish_forms(Harness &h, const std::vector<std::string> &forms) {
+  bool passed = finish(h);
+  h.expect_forms_executed(forms);
+  return passed && !h.checker.failed();
+}
+
+// Expected trap or trim of one program index, from the way the case was
+// built, checked against the traps the host took
+struct ExpectedTrap {
+  size_t      prog   = 0;
+  unsigned    cause  = 0;  // 0 for a trimmed vl, ~0u for neither
+  uint64_t    value  = 0;  // vstart of the trap or the trimmed vl
+  std::string name;
+};
+
+constexpr unsigned kNoTrap = ~0u;
+
+void check_traps(Harness &h, const std::vector<ExpectedTrap> &expected) {
+  for (const ExpectedTrap &e : expected) {
+    const Harness::Trap *seen = nullptr;
+    for (const Harness::Trap &trap : h.traps)
+      if (trap.prog == e.prog) seen = &trap;
+    std::string what = e.name + " (program index " + std::to_string(e.prog) + "): ";
+    if (e.cause == kNoTrap) {
+      h.checker.expect(!seen, h.cycle(),
+                       what + "trapped or trimmed, expected neither (cause " +
+                           std::to_string(seen ? seen->cause : 0) + ")");
+      continue;
+    }
+    std::string wanted = e.cause ? "trap with cause " + std::to_string(e.cause) + " at element " +
+                                       std::to_string(e.value)
+                                 : "vl trimmed to " + std::to_string(e.value);
+    h.checker.expect(seen && seen->cause == e.cause && seen->vstart == e.value, h.cycle(),
+                     what + "expected " + wanted +
+                         (seen ? ", took cause " + std::to_string(seen->cause) + " value " +
+                                     std::to_string(seen->vstart)
+                               : ", took none"));
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Access generator
+// ----------------------------------------------------------------------------
+
+struct MemForm {
+  bool     store = false;
+  Mop      mop   = UNIT;
+  unsigned eew   = 64;  // data EEW, or index EEW of an indexed form
+  unsigned nf    = 1;
+  unsigned lumop = 0;   // whole-register, mask or fault-only-first variant
+};
+
+bool is_indexed(Mop mop) { return mop == INDEX_ORD || mop == INDEX_UNORD; }
+
+// A SEW that makes the form legal at the LMUL, -1 when none does
+int pick_sew(Rng &rng, const MemForm &form, int lmul) {
+  std::vector<unsigned> choices;
+  for (unsigned sew = 8; sew <= 64; sew *= 2) {
+    int emul = lmul + int(__builtin_ctz(form.eew)) - int(__builtin_ctz(sew));
+    int data = is_indexed(form.mop) ? lmul : emul;
+    if (lmul < 0 && sew > (64u >> -lmul)) continue;
+    if (emul < -3 || emul > 3) continue;
+    if (int(form.nf) * (1 << std::max(data, 0)) > 8) continue;
+    choices.push_back(sew);
+  }
+  return choices.empty() ? -1 : int(choices[rng.below(choices.size())]);
+}
+
+// Zero, unit, negative, odd and page-crossing strides, every element within
+// 24 KiB of the base
+int64_t pick_stride(Rng &rng, unsigned segment_bytes, uint64_t vl) {
+  int64_t stride = 0;
+  switch (rng.below(6)) {
+    case 0: stride = 0; break;
+    case 1: stride = int64_t(segment_bytes); break;
+    case 2: stride = int64_t(segment_bytes) * int64_t(rng.range(2, 9)); break;
+    case 3: stride = 4096 + 8 * int64_t(rng.range(1, 8)); break;
+    case 4: stride = int64_t(segment_bytes) + int64_t(rng.range(1, 7)); break;
+    default: stride = int64_t(rng.range(1, 300)); break;
+  }
+  if (rng.chance(0.4)) stride = -stride;
+  while (vl > 1 && uint64_t(stride < 0 ? -stride : stride) * (vl - 1) > 0x6000) stride /= 2;
+  return stride;
+}
+
+struct Shape {
+  unsigned sew    = 64;
+  int      lmul   = 0;
+  bool     masked = false;
+  bool     vta    = false;
+  bool     vma    = false;
+};
+
+// Appends one access with the mask reload, index clamp and destination dump
+// it needs. The mask comes from a random table, index values are clamped
+// below 16 KiB, and v0 is kept out of every group so that it stays the mask.
+// Returns false when no register choice makes the access legal.
+bool push_form(Harness &h, DumpArea &dump, const MemForm &form, const Shape &shape) {
+  Rng &rng = h.rng;
+  bool indexed = is_indexed(form.mop);
+  for (unsigned attempt = 0; attempt < 400; attempt++) {
+    unsigned reg   = unsigned(rng.range(1, 31));
+    unsigned index = unsigned(rng.range(1, 31));
+    bool     vm    = !shape.masked || form.lumop == kLumopWhole || form.lumop == kLumopMask;
+    uint32_t insn  = 0;
+    if (form.lumop == kLumopWhole) {
+      reg &= ~(form.nf - 1);
+      if (reg == 0) continue;
+      insn = form.store ? store_whole(reg, 10, form.nf) : load_whole(form.eew, reg, 10, form.nf);
+    } else if (form.lumop != 0) {
+      insn = form.store ? store(8, reg, 10, UNIT, form.lumop) : load(form.eew, reg, 10, UNIT,
+                                                                    form.lumop, vm, form.nf);
+    } else {
+      unsigned field = indexed ? index : form.mop == STRIDED ? 11 : 0;
+      insn = form.store ? store(form.eew, reg, 10, form.mop, field, vm, form.nf)
+                        : load(form.eew, reg, 10, form.mop, field, vm, form.nf);
+    }
+    ncv::Request r = make(insn, shape.sew, shape.lmul, 0, shape.vta, shape.vma);
+    ncv::Decoded d = ncv::decode(r.insn, r.vtype);
+    if (!d.legal) continue;
+    const ncv::Operand &data = form.store ? d.src3 : d.dst;
+    if (indexed && d.src2.reg == 0) continue;
+
+    // vl below VLMAX most of the time, so tails are written
+    unsigned vlmax = ncv::vlmax(r.vtype);
+    r.vl           = rng.chance(0.2) ? vlmax : rng.range(1, vlmax);
+    if (form.lumop == kLumopMask) r.vl = rng.range(1, vlmax);
+    if (rng.chance(0.1) && r.vl > 1 && form.lumop != kLumopWhole) r.vstart = rng.below(r.vl);
+    unsigned segment = d.nf * data.eew / 8;
+    r.rs2            = form.mop == STRIDED ? uint64_t(pick_stride(rng, segment, r.vl)) : 0;
+
+    // Base in the 4 KiB pages or the 1 GiB page, misaligned one time in four
+    uint64_t region = rng.chance(0.25) ? kHuge : kData;
+    r.rs1           = region + 0x7000 + rng.below(0x2000);
+    uint64_t align  = std::max(1u, data.eew / 8);
+    if (rng.chance(0.75)) r.rs1 &= ~(align - 1);
+
+    if (!vm)
+      h.program.push_back({make(load(8, 0, 10, UNIT, kLumopMask), 8, 3, 512, false, false,
+                                kMaskTable + 64 * rng.below(63))});
+    if (indexed) {
+      uint64_t     clamp = d.src2.eew == 8 ? 0xff : 0x3ff8;
+      ncv::Request masking = make(opv(0x09, IVX, d.src2.reg, d.src2.reg, 12), d.src2.eew,
+                                  d.src2.emul, 0, false, false, clamp);
+      masking.vl = ncv::vlmax(masking.vtype);
+      h.program.push_back({masking});
+    }
+    if (h.verbose)
+      std::printf("program %zu: %s insn %08x base %llx stride %lld vl %llu vstart %llu vtype %llx\n",
+                  h.program.size(), d.name.c_str(), r.insn, (unsigned long long)r.rs1,
+                  (long long)r.rs2, (unsigned long long)r.vl, (unsigned long long)r.vstart,
+                  (unsigned long long)r.vtype.raw);
+    h.program.push_back({r});
+    if (!form.store) dump.registers(h, d.dst.reg, d.dst.regs * d.nf);
+    return true;
+  }
+  return false;
+}
+
+// Both policy pairs of one matrix point, masked: (vta, vma) is (0, 0) or
+// (0, 1) for the first and (1, 1) or (1, 0) for the second, alternating
+// over the points so each of the four pairs is drawn
+unsigned push_policies(Harness &h, DumpArea &dump, const MemForm &form, int lmul,
+                       unsigned point) {
+  unsigned pushed = 0;
+  for (unsigned pass = 0; pass < 2; pass++) {
+    int sew = pick_sew(h.rng, form, lmul);
+    if (sew < 0) return pushed;
+    Shape shape;
+    shape.sew    = unsigned(sew);
+    shape.lmul   = lmul;
+    shape.masked = true;
+    shape.vta    = pass == 1;
+    shape.vma    = (pass == 1) != bool(point & 1);
+    pushed += push_form(h, dump, form, shape);
+  }
+  return pushed;
+}
+
+void matrix_setup(Harness &h) {
+  memory_map(h);
+  fill_memory(h);
+  init_registers(h);
+  h.max_cycles = 2000000;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Form matrices
+// ----------------------------------------------------------------------------
+
+// Strided loads and stores at every EEW and every LMUL, masked, under every
+// tail and mask policy
+bool test_mem_matrix_strided(Harness &h) {
+  matrix_setup(h);
+  DumpArea dump;
+  unsigned count = 0;
+  unsigned point = 0;
+  for (unsigned eew = 8; eew <= 64; eew *= 2)
+    for (int lmul = -3; lmul <= 3; lmul++)
+      for (bool is_store : {false, true}) {
+        MemForm form{is_store, STRIDED, eew, 1, 0};
+        count += push_policies(h, dump, form, lmul, point++);
+      }
+  std::printf("%u strided accesses\n", count);
+  return finish_forms(h, {"strided load", "strided store"});
+}
+
+// Ordered and unordered gathers and scatters at every index EEW and every
+// LMUL, masked, under every tail and mask policy
+bool test_mem_matrix_indexed(Harness &h) {
+  matrix_setup(h);
+  DumpArea dump;
+  unsigned count = 0;
+  unsigned point = 0;
+  for (unsigned eew = 8; eew <= 64; eew *= 2)
+    for (int lmul = -3; lmul <= 3; lmul++)
+      for (Mop mop : {INDEX_ORD, INDEX_UNORD})
+        for (bool is_store : {false, true}) {
+          MemForm form{is_store, mop, eew, 1, 0};
+          count += push_policies(h, dump, form, lmul, point++);
+        }
+  std::printf("%u indexed accesses\n", count);
+  return finish_forms(h, {"ordered indexed load", "ordered indexed store",
+                          "unordered indexed load", "unordered indexed store"});
+}
+
+namespace {
+
+// Segment accesses of one addressing mode at every EEW and every LMUL, with
+// the largest legal field count drawn at random, masked, under every tail
+// and mask policy
+unsigned push_segments(Harness &h, DumpArea &dump, Mop mop, unsigned &point) {
+  unsigned count = 0;
+  for (unsigned eew = 8; eew <= 64; eew *= 2)
+    for (int lmul = -3; lmul <= 3; lmul++)
+      for (bool is_store : {false, true}) {
+        unsigned pushed = 0;
+        for (unsigned attempt = 0; attempt < 8 && !pushed; attempt++) {
+          MemForm form{is_store, mop, eew, unsigned(h.rng.range(2, 8)), 0};
+          pushed = push_policies(h, dump, form, lmul, point);
+        }
+        point++;
+        count += pushed;
+      }
+  return count;
+}
+
+}  // namespace
+
+bool test_mem_matrix_segment(Harness &h) {
+  matrix_setup(h);
+  DumpArea dump;
+  unsigned point = 0;
+  unsigned count = push_segments(h, dump, UNIT, point);
+  count += push_segments(h, dump, STRIDED, point);
+  std::printf("%u unit-stride and strided segment accesses\n", count);
+  return finish_forms(h, {"unit-stride segment load", "unit-stride segment store",
+                          "strided segment load", "strided segment store"});
+}
+
+bool test_mem_matrix_segment_indexed(Harness &h) {
+  matrix_setup(h);
+  DumpArea dump;
+  unsigned point = 0;
+  unsigned count = push_segments(h, dump, INDEX_ORD, point);
+  count += push_segments(h, dump, INDEX_UNORD, point);
+  std::printf("%u indexed segment accesses\n", count);
+  return finish_forms(h, {"ordered indexed segment load", "ordered indexed segment store",
+                          "unordered indexed segment load", "unordered indexed segment store"});
+}
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Every form under heavy backpressure
+// ----------------------------------------------------------------------------
+
+// The form of kEveryForm at position pick, with a random EEW and field count
+MemForm form_of(Rng &rng, unsigned pick) {
+  static const Mop kMops[] = {UNIT, STRIDED, INDEX_ORD, INDEX_UNORD};
+  MemForm form;
+  form.store = pick % 2 == 1;
+  form.eew   = 8u << rng.below(4);
+  if (pick < 16) {
+    form.mop = kMops[(pick / 2) % 4];
+    form.nf  = pick >= 8 ? unsigned(rng.range(2, 8)) : 1;
+  } else if (pick < 18) {
+    form.lumop = kLumopWhole;
+    form.nf    = 1u << rng.below(4);
+    if (form.store) form.eew = 8;
+  } else if (pick < 20) {
+    form.lumop = kLumopMask;
+    form.eew   = 8;
+  } else {
+    form.store = false;
+    form.lumop = kLumopFirst;
+    form.nf    = pick == 21 ? unsigned(rng.range(2, 8)) : 1;
+  }
+  return form;
+}
+
+// Appends one access of the form at a random legal shape
+void push_random_form(Harness &h, DumpArea &dump, unsigned pick) {
+  for (unsigned attempt = 0; attempt < 50; attempt++) {
+    MemForm form = form_of(h.rng, pick);
+    Shape   shape;
+    shape.lmul = int(h.rng.range(0, 6)) - 3;
+    int sew    = pick_sew(h.rng, form, shape.lmul);
+    if (sew < 0) continue;
+    shape.sew    = unsigned(sew);
+    shape.masked = h.rng.chance(0.4);
+    shape.vta    = h.rng.chance(0.5);
+    shape.vma    = h.rng.chance(0.5);
+    if (push_form(h, dump, form, shape)) return;
+  }
+  h.checker.fail(0, "no legal access drawn for " + kEveryForm[pick]);
+}
+
+}  // namespace
+
+// Ready on AR, AW and W one cycle in four, long gaps on R and B, latency up
+// to 300 cycles with reordering, and a slow MMU. Two page faults and two
+// read errors in the data pages make some loads trap and restart.
+bool test_mem_backpressure(Harness &h) {
+  matrix_setup(h);
+  h.axi.ar_ready       = 0.25;
+  h.axi.aw_ready       = 0.25;
+  h.axi.w_ready        = 0.25;
+  h.axi.r_gap          = 0.6;
+  h.axi.b_gap          = 0.6;
+  h.axi.min_latency    = 1;
+  h.axi.max_latency    = 300;
+  h.mmu.req_ready      = 0.3;
+  h.mmu.max_latency    = 80;
+  h.mmu.flush_rate     = 0.002;
+  h.host.cmpl_ready    = 0.5;
+  h.host.dispatch_gap  = 0.5;
+  h.stall_cycles       = 60000;
+  for (unsigned k = 0; k < 2; k++) {
+    h.pages.set_fault(kData + 0x5000 + 4096 * h.rng.below(8), 1 + unsigned(h.rng.below(2)));
+    uint64_t block = physical(h, kData + 0x7000 + 32 * h.rng.below(256)) & ~31ull;
+    h.phys.read_error_blocks[block] = 2 + unsigned(k);
+  }
+  DumpArea dump;
+  for (unsigned k = 0; k < 132; k++) {
+    if (h.rng.chance(0.15))
+      h.program.push_back({make(opv(0x00, IVV, unsigned(h.rng.range(1, 31)), 0, 0), 8, 0,
+                                h.rng.range(0, 64))});
+    push_random_form(h, dump, k % unsigned(kEveryForm.size()));
+  }
+  return finish_forms(h, kEveryForm);
+}
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Faults on the remaining forms
+// ----------------------------------------------------------------------------
+
+enum class FaultKind { Page, Access, SlvErr, DecErr };
+
+const char *const kKindNames[] = {"page fault", "access fault", "SLVERR", "DECERR"};
+
+enum FaultForm : unsigned {
+  kOrderedGather,
+  kUnorderedScatter,
+  kStridedSegmentLoad,
+  kStridedSegmentStore,
+  kIndexedSegmentLoad,
+  kIndexedSegmentStore,
+  kStraddleLoad,
+  kStraddleStore,
+  kSegmentFieldLoad,
+  kSegmentFieldStore,
+  kMaskedLoad,
+  kMaskedStore,
+  kFaultForms,
+};
+
+const char *const kFaultFormNames[] = {
+    "ordered gather",           "unordered scatter",        "strided segment load",
+    "strided segment store",    "indexed segment load",     "indexed segment store",
+    "page-straddling vle32",    "page-straddling vse32",    "vlseg3e64 later field",
+    "vsseg3e64 later field",    "strided load, masked off", "strided store, masked off",
+};
+
+struct FaultCase {
+  unsigned  form    = 0;
+  FaultKind kind    = FaultKind::Page;
+  unsigned  element = 0;
+  size_t    prog    = 0;
+  uint64_t  address = 0;  // first faulting byte
+  bool      store   = false;
+  bool      active  = true;
+  std::string name() const {
+    return std::string(kFaultFormNames[form]) + ", " + kKindNames[unsigned(kind)] +
+           " at element " + std::to_string(element);
+  }
+};
+
+// Index vector of eight elements at 64 bits, element e at page e of the case
+void push_index(Harness &h, unsigned number, const std::vector<uint64_t> &offsets) {
+  std::vector<uint8_t> table(64);
+  for (unsigned e = 0; e < 8; e++)
+    for (unsigned b = 0; b < 8; b++) table[8 * e + b] = uint8_t(offsets[e] >> (8 * b));
+  h.preload(kIndexTable + 64 * number, table);
+  h.program.push_back({make(load(64, 16, 10), 64, 0, 8, false, false, kIndexTable + 64 * number)});
+}
+
+// Appends the access of one case in region number, with the faulting
+// element or field alone on its page or 32-byte block
+void push_fault_case(Harness &h, DumpArea &dump, FaultCase &c, unsigned number) {
+  uint64_t region = kCases + number * kCaseBytes;
+  unsigned e      = c.element;
+  c.store         = c.form % 2 == 1;
+  ncv::Request r;
+  switch (c.form) {
+    case kOrderedGather:
+    case kUnorderedScatter: {
+      std::vector<uint64_t> offsets(8);
+      for (unsigned k = 0; k < 8; k++) offsets[k] = 4096 * k + 32 * h.rng.below(100);
+      push_index(h, number, offsets);
+      uint64_t base = region + 8 * h.rng.below(4);
+      r = make(c.store ? store(64, 8, 10, INDEX_UNORD, 16) : load(64, 8, 10, INDEX_ORD, 16), 64, 0,
+               8, true, true, base);
+      c.address = base + offsets[e];
+      break;
+    }
+    case kStridedSegmentLoad:
+    case kStridedSegmentStore: {
+      // vlsseg2e32 with each segment across a block boundary: field 1 of
+      // segment e opens the block that faults
+      uint64_t stride = 4096 + 64;
+      uint64_t base   = region + 28;
+      r = make(c.store ? store(32, 8, 10, STRIDED, 11, true, 2) : load(32, 8, 10, STRIDED, 11, true, 2),
+               32, 0, 16, false, true, base, stride);
+      r.vl      = 8;
+      c.address = base + e * stride + 4;
+      break;
+    }
+    case kIndexedSegmentLoad:
+    case kIndexedSegmentStore: {
+      // Two 64-bit fields, field 1 of segment e opening a block
+      std::vector<uint64_t> offsets(8);
+      for (unsigned k = 0; k < 8; k++) offsets[k] = 4096 * k + 32 * h.rng.below(100) + 24;
+      push_index(h, number, offsets);
+      r = make(c.store ? store(64, 8, 10, INDEX_ORD, 16, true, 2)
+                       : load(64, 8, 10, INDEX_UNORD, 16, true, 2),
+               64, 0, 8, true, false, region);
+      c.address = region + offsets[e] + 8;
+      break;
+    }
+    case kStraddleLoad:
+    case kStraddleStore: {
+      // Element e holds the last two bytes of page 0 and the first two of
+      // page 1
+      uint64_t base = region + 4096 - 4 * e - 2;
+      r = make(c.store ? store(32, 8, 10) : load(32, 8, 10), 32, 0, 16, true, true, base);
+      c.address = region + 4096;
+      break;
+    }
+    case kSegmentFieldLoad:
+    case kSegmentFieldStore: {
+      // Field 0 of segment e on page 0, fields 1 and 2 on page 1
+      uint64_t base = region + 4096 - 24 * e - 8;
+      r = make(c.store ? store(64, 8, 10, UNIT, 0, true, 3) : load(64, 8, 10, UNIT, 0, true, 3), 64,
+               0, 8, false, false, base);
+      c.address = region + 4096;
+      break;
+    }
+    default: {
+      // Every element active except the faulting one
+      c.active = false;
+      h.preload(kCaseMasks + number, {uint8_t(~(1u << e))});
+      h.program.push_back({make(load(8, 0, 10, UNIT, kLumopMask), 8, 0, 8, false, false,
+                                kCaseMasks + number)});
+      uint64_t stride = 4096 + 64;
+      uint64_t base   = region + 8 * h.rng.below(4);
+      r = make(c.store ? store(64, 8, 10, STRIDED, 11, false) : load(64, 8, 10, STRIDED, 11, false),
+               64, 0, 8, h.rng.chance(0.5), h.rng.chance(0.5), base, stride);
+      c.address = base + e * stride;
+      break;
+    }
+  }
+  c.prog = h.program.size();
+  h.program.push_back({r});
+  if (!c.store) {
+    ncv::Decoded d = ncv::decode(r.insn, r.vtype);
+    dump.registers(h, d.dst.reg, d.dst.regs * d.nf);
+  }
+}
+
+void inject_fault(Harness &h, const FaultCase &c) {
+  switch (c.kind) {
+    case FaultKind::Page: h.pages.set_fault(c.address, 1); break;
+    case FaultKind::Access: h.pages.set_fault(c.address, 2); break;
+    default: {
+      uint64_t block = physical(h, c.address) & ~31ull;
+      unsigned resp  = c.kind == FaultKind::SlvErr ? 2 : 3;
+      if (c.store) h.phys.write_error_blocks[block] = resp;
+      else h.phys.read_error_blocks[block] = resp;
+      break;
+    }
+  }
+}
+
+unsigned expected_cause(const FaultCase &c) {
+  if (!c.active) return kNoTrap;
+  switch (c.kind) {
+    case FaultKind::Page: return c.store ? 15 : 13;
+    case FaultKind::Access: return c.store ? 7 : 5;
+    default: return c.store ? kNoTrap : 5;
+  }
+}
+
+}  // namespace
+
+// Page faults, access faults, SLVERR and DECERR at element 0 and at a later
+// element of the forms that mem_faults leaves out. The case regions sit on
+// shuffled physical pages. The host restarts every trap from vstart, and
+// the memory after the run must equal a run of the same program without
+// faults.
+bool test_mem_faults_forms(Harness &h) {
+  std::vector<FaultCase> cases;
+  for (unsigned form = 0; form < kFaultForms; form++)
+    for (unsigned kind = 0; kind < 4; kind++)
+      for (unsigned later = 0; later < 2; later++) {
+        FaultCase c;
+        c.form    = form;
+        c.kind    = FaultKind(kind);
+        c.element = later ? unsigned(h.rng.range(1, 7)) : 0;
+        cases.push_back(c);
+      }
+  memory_map(h);
+  map_cases(h, unsigned(cases.size()));
+  h.max_cycles = 2000000;
+  std::vector<uint8_t> data = random_bytes(h, cases.size() * kCaseBytes);
+  h.preload(kCases, data);
+  h.preload(kMaskTable, random_bytes(h, 4096));
+  init_registers(h);
+  DumpArea dump;
+  for (unsigned k = 0; k < cases.size(); k++) push_fault_case(h, dump, cases[k], k);
+  std::vector<ProgramEntry> program = h.program;
+  for (const FaultCase &c : cases) inject_fault(h, c);
+  std::set<uint64_t> write_errors;
+  for (auto &entry : h.phys.write_error_blocks) write_errors.insert(entry.first);
+
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  h.final_checks();
+  h.expect_forms_executed({"ordered indexed load", "unordered indexed store",
+                           "strided segment load", "strided segment store",
+                           "unordered indexed segment load", "ordered indexed segment store",
+                           "unit-stride load", "unit-stride store", "unit-stride segment load",
+                           "unit-stride segment store", "strided load", "strided store"});
+
+  std::vector<ExpectedTrap> expected;
+  unsigned                  write_error_cases = 0;
+  for (const FaultCase &c : cases) {
+    unsigned cause = expected_cause(c);
+    if (c.store && c.active && (c.kind == FaultKind::SlvErr || c.kind == FaultKind::DecErr))
+      write_error_cases++;
+    expected.push_back({c.prog, cause, c.element, c.name()});
+  }
+  check_traps(h, expected);
+  uint32_t logged = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_WR_ERR));
+  std::printf("%zu fault cases, %zu traps, %u write errors logged of %u\n", cases.size(),
+              h.traps.size(), logged, write_error_cases);
+  h.checker.expect(logged == write_error_cases, h.cycle(),
+                   "write error count " + std::to_string(logged) + ", expected " +
+                       std::to_string(write_error_cases));
+  h.apb_write(NCV_RAS_IRQ_STATUS_OFFSET, NCV_RAS_CLASS_MASK);
+  h.apb_write(NCV_RAS_LOG_STATUS_OFFSET, NCV_RAS_LOG_VALID);
+
+  // The same program without faults, from the same memory. It runs after a
+  // failure too, so that both runs report.
+  std::unordered_map<uint64_t, uint8_t> faulted;
+  for (auto &entry : h.phys.contents()) faulted[entry.first] = entry.second;
+  h.phys.write_error_blocks.clear();
+  h.phys.read_error_blocks.clear();
+  for (const FaultCase &c : cases) h.pages.set_fault(c.address, 0);
+  h.preload(kCases, data);
+  h.new_program();
+  h.program = program;
+  h.traps.clear();
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  h.final_checks();
+  unsigned differ = 0;
+  for (auto &entry : faulted) {
+    if (write_errors.count(entry.first & ~31ull)) continue;
+    if (h.phys.read8(entry.first) != entry.second) differ++;
+  }
+  std::printf("run without faults: %u of %zu bytes differ, %zu traps\n", differ, faulted.size(),
+              h.traps.size());
+  h.checker.expect(differ == 0, h.cycle(),
+                   std::to_string(differ) + " bytes differ from the run without faults");
+  h.checker.expect(h.traps.empty(), h.cycle(), "trap in the run without faults");
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Fault-only-first against gathers
+// ----------------------------------------------------------------------------
+
+// The V extension has no fault-only-first indexed load, so a fault at
+// element 0 and at a later element is placed both in fault-only-first loads
+// (trap at element 0, trim later) and in gathers (a precise trap at either
+// element). Bus errors, a page-straddling element, a segment form and a
+// masked-off element 0 are included.
+bool test_fault_first_gather(Harness &h) {
+  memory_map(h);
+  map_cases(h, 16);
+  h.max_cycles = 1000000;
+  h.preload(kCases, random_bytes(h, 16 * kCaseBytes));
+  init_registers(h);
+  DumpArea                  dump;
+  std::vector<ExpectedTrap> expected;
+  unsigned                  number = 0;
+
+  auto region = [&]() { return kCases + kCaseBytes * number++; };
+  auto read_error = [&](uint64_t vaddr, unsigned resp) {
+    h.phys.read_error_blocks[physical(h, vaddr) & ~31ull] = resp;
+  };
+  auto push = [&](const ncv::Request &r, unsigned cause, uint64_t value, const std::string &name) {
+    expected.push_back({h.program.size(), cause, value, name});
+    h.program.push_back({r});
+    ncv::Decoded d = ncv::decode(r.insn, r.vtype);
+    dump.registers(h, d.dst.reg, d.dst.regs * d.nf);
+  };
+
+  // vle64ff at LMUL 8 with SLVERR and DECERR on the block opening element i
+  for (unsigned resp : {2u, 3u}) {
+    std::string bus   = resp == 2 ? "SLVERR" : "DECERR";
+    unsigned    later = unsigned(h.rng.range(1, 63));
+    uint64_t    base  = region();
+    read_error(base + 4096, resp);
+    push(make(load_ff(64, 8, 10), 64, 3, 64, true, true, base + 4096 - 8 * later), 0, later,
+         "vle64ff.v, " + bus + " at element " + std::to_string(later));
+    base = region();
+    read_error(base + 4096, resp);
+    push(make(load_ff(64, 16, 10), 64, 3, 64, false, false, base + 4096), 5, 0,
+         "vle64ff.v, " + bus + " at element 0");
+  }
+
+  // vlseg2e32ff with DECERR on the block of segment i
+  unsigned later = unsigned(h.rng.range(1, 15));
+  uint64_t base  = region();
+  read_error(base + 4096, 3);
+  push(make(load(32, 8, 10, UNIT, kLumopFirst, true, 2), 32, 0, 16, true, false,
+            base + 4096 - 8 * later),
+       0, later, "vlseg2e32ff.v, DECERR at segment " + std::to_string(later));
+  base = region();
+  read_error(base + 4096, 3);
+  push(make(load(32, 8, 10, UNIT, kLumopFirst, true, 2), 32, 0, 16, false, true, base + 4096), 5,
+       0, "vlseg2e32ff.v, DECERR at segment 0");
+
+  // vle32ff with element i across a page boundary and the second page faulting
+  later = unsigned(h.rng.range(1, 15));
+  base  = region();
+  h.pages.set_fault(base + 4096, 1);
+  push(make(load_ff(32, 24, 10), 32, 0, 16, true, true, base + 4096 - 4 * later - 2), 0, later,
+       "vle32ff.v, element " + std::to_string(later) + " across a faulting page");
+  base = region();
+  h.pages.set_fault(base + 4096, 1);
+  push(make(load_ff(32, 24, 10), 32, 0, 16, false, false, base + 4096 - 2), 13, 0,
+       "vle32ff.v, element 0 across a faulting page");
+
+  // Masked vle64ff with the fault under an inactive element: element 0 off
+  // and its block in error makes element 1 the first fault, so vl becomes 1
+  std::vector<uint8_t> first_off(64, 0xff);
+  first_off[0] = 0xfe;
+  h.preload(kMaskTable, first_off);
+  h.program.push_back({make(load(8, 0, 10, UNIT, kLumopMask), 8, 3, 512, false, false, kMaskTable)});
+  base = region();
+  read_error(base + 4096, 2);
+  push(make(load_ff(64, 8, 10, false), 64, 3, 64, false, false, base + 4096), 0, 1,
+       "masked vle64ff.v, element 0 inactive in an SLVERR block");
+
+  // Element i inactive and the first on a faulting page: vl becomes i + 1
+  later = unsigned(h.rng.range(1, 60));
+  std::vector<uint8_t> mask(64, 0xff);
+  mask[later / 8] &= uint8_t(~(1u << (later % 8)));
+  h.preload(kMaskTable + 64, mask);
+  h.program.push_back({make(load(8, 0, 10, UNIT, kLumopMask), 8, 3, 512, false, false,
+                            kMaskTable + 64)});
+  base = region();
+  h.pages.set_fault(base + 4096, 1);
+  push(make(load_ff(64, 8, 10, false), 64, 3, 64, true, false, base + 4096 - 8 * later), 0,
+       later + 1, "masked vle64ff.v, element " + std::to_string(later) + " inactive on a faulting page");
+
+  // Gathers with the same fault positions trap at the element, never trim
+  for (Mop mop : {INDEX_UNORD, INDEX_ORD}) {
+    for (unsigned element : {0u, unsigned(h.rng.range(1, 7))}) {
+      base = region();
+      std::vector<uint64_t> offsets(8);
+      for (unsigned k = 0; k < 8; k++) offsets[k] = 4096 * k + 8 * h.rng.below(400);
+      std::vector<uint8_t> table(64);
+      for (unsigned k = 0; k < 8; k++)
+        for (unsigned b = 0; b < 8; b++) table[8 * k + b] = uint8_t(offsets[k] >> (8 * b));
+      h.preload(kIndexTable + 64 * number, table);
+      h.program.push_back({make(load(64, 16, 10), 64, 0, 8, false, false, kIndexTable + 64 * number)});
+      bool page = mop == INDEX_UNORD;
+      if (page) h.pages.set_fault(base + offsets[element], 1);
+      else read_error(base + offsets[element], 2);
+      push(make(load(64, 8, 10, mop, 16), 64, 0, 8, true, true, base), page ? 13 : 5, element,
+           std::string(mop == INDEX_ORD ? "vloxei64.v, SLVERR" : "vluxei64.v, page fault") +
+               " at element " + std::to_string(element));
+    }
+  }
+
+  bool passed = finish_forms(h, {"fault-only-first load", "fault-only-first segment load",
+                                 "ordered indexed load", "unordered indexed load"});
+  check_traps(h, expected);
+  return passed && !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Reset with stores of every form held before commit
+// ----------------------------------------------------------------------------
+
+// An unresolved branch tag on the first access keeps every access from
+// committing, so stores of every form wait in the store table while loads
+// of every form have reads in flight. The unit and the interconnect are then
+// reset. No store byte may reach AXI (the harness fails any write that no
+// committed store has pending), and a checked run of every form follows,
+// with an APB access in the first cycle after reset.
+bool test_reset_traffic_stores(Harness &h) {
+  matrix_setup(h);
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+
+  for (unsigned round = 0; round < 2 && !h.checker.failed(); round++) {
+    DumpArea dump;
+    h.new_program();
+    for (unsigned k = 0; k < 44; k++) push_random_form(h, dump, k % unsigned(kEveryForm.size()));
+    h.open_branch(0, false, 0);
+    h.axi.min_latency = 100;
+    h.axi.max_latency = 400;
+    unsigned stop     = unsigned(h.rng.range(40, 250));
+    for (unsigned k = 0; k < stop; k++) h.step();
+    std::printf("reset after %u cycles, %zu of %zu dispatched, %u reads outstanding\n", stop,
+                h.next_program_index(), h.program.size(), h.reads_outstanding());
+    h.checker.expect(h.next_program_index() > 4, h.cycle(),
+                     "too few accesses dispatched before the reset");
+
+    h.checker.expect(h.reads_outstanding() > 0, h.cycle(), "no read in flight at the reset");
+    h.reset(4, true);
+    h.axi.min_latency = 10;
+    h.axi.max_latency = 60;
+    bool slverr = true;
+    h.apb_read(NCV_RAS_ID_OFFSET, &slverr);
+    h.checker.expect(!slverr, h.cycle(), "APB read in the first cycle after reset");
+    h.new_program();
+    init_registers(h);
+    for (unsigned k = 0; k < 44; k++) push_random_form(h, dump, k % unsigned(kEveryForm.size()));
+    h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+    h.run_until_done();
+    if (h.checker.failed()) break;
+    h.final_checks();
+  }
+  h.expect_forms_executed(kEveryForm);
+  return !h.checker.failed();
+}
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Poisoned store data of strided, indexed and segment stores
+// ----------------------------------------------------------------------------
+
+// Flips two bits of the one lane word holding value
+bool poison_word(Harness &h, VrfMacros &vrf, uint64_t value) {
+  unsigned preg = 0;
+  unsigned beat = 0;
+  unsigned lane = 0;
+  unsigned hits = 0;
+  for (unsigned p = 0; p < VrfMacros::kPregs; p++)
+    for (unsigned b = 0; b < VrfMacros::kBeats; b++)
+      for (unsigned l = 0; l < VrfMacros::kLanes; l++)
+        if (vrf.read(p, b, l).data == value) {
+          preg = p;
+          beat = b;
+          lane = l;
+          hits++;
+        }
+  h.checker.expect(hits == 1, h.cycle(), "poison target found " + std::to_string(hits) + " times");
+  if (hits != 1) return false;
+  unsigned first  = unsigned(h.rng.below(VrfMacros::kWordBits));
+  unsigned second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) % VrfMacros::kWordBits;
+  vrf.flip(preg, beat, lane, first);
+  vrf.flip(preg, beat, lane, second);
+  return true;
+}
+
+}  // namespace
+
+// One data word of each store is poisoned: a strided store, an unordered
+// scatter and a segment store each complete with cause 19 at the element
+// (segment) holding it and write only the elements below
+bool test_poison_store_forms(Harness &h) {
+  VrfMacros   vrf;
+  std::string error = vrf.open();
+  if (!error.empty()) {
+    h.checker.fail(0, error);
+    return false;
+  }
+  memory_map(h);
+  fill_memory(h);
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, NCV_RAS_CLASS_MASK);
+
+  // v8 data, v9 second field, v16 indices, each word unique
+  std::vector<uint64_t> words;
+  while (words.size() < 16) {
+    uint64_t value = h.rng.next() | (1ull << 63);
+    if (std::find(words.begin(), words.end(), value) == words.end()) words.push_back(value);
+  }
+  std::vector<uint64_t> offsets;
+  while (offsets.size() < 8) {
+    uint64_t offset = 8 * h.rng.below(0x400);
+    if (std::find(offsets.begin(), offsets.end(), offset) == offsets.end()) offsets.push_back(offset);
+  }
+  std::vector<uint8_t> image(3 * 64);
+  for (unsigned k = 0; k < 16; k++)
+    for (unsigned b = 0; b < 8; b++) image[8 * k + b] = uint8_t(words[k] >> (8 * b));
+  for (unsigned k = 0; k < 8; k++)
+    for (unsigned b = 0; b < 8; b++) image[128 + 8 * k + b] = uint8_t(offsets[k] >> (8 * b));
+  h.preload(kInit, image);
+  h.program.push_back({make(load(64, 8, 10), 64, 0, 8, false, false, kInit)});
+  h.program.push_back({make(load(64, 9, 10), 64, 0, 8, false, false, kInit + 64)});
+  h.program.push_back({make(load(64, 16, 10), 64, 0, 8, false, false, kInit + 128)});
+  h.run_until_done();
+  for (unsigned k = 0; k < 8; k++) h.step();
+  if (h.checker.failed()) return false;
+
+  // One element of v8, read by the strided and the segment store, and one
+  // of v9, read by the scatter and as field 1 of the segment store
+  unsigned strided = unsigned(h.rng.range(1, 7));
+  unsigned field   = unsigned(h.rng.range(1, 7));
+  if (!poison_word(h, vrf, words[strided]) || !poison_word(h, vrf, words[8 + field])) return false;
+  std::printf("poisoned v8[%u] and v9[%u]\n", strided, field);
+
+  h.hw_error_at[h.program.size()] = strided;
+  h.program.push_back({make(store(64, 8, 10, STRIDED, 11), 64, 0, 8, false, false, kData + 0x1000,
+                            4096 + 24)});
+  // The scatter stores v9, whose poisoned element is field
+  h.hw_error_at[h.program.size()] = field;
+  h.program.push_back({make(store(64, 9, 10, INDEX_UNORD, 16), 64, 0, 8, false, false,
+                            kData + 0x9000)});
+  h.hw_error_at[h.program.size()] = std::min(strided, field);
+  h.program.push_back({make(store(64, 8, 10, UNIT, 0, true, 2), 64, 0, 8, false, false,
+                            kData + 0xa000 + 8 * h.rng.below(4))});
+  h.run_until_done();
+  h.expect_forms_executed({"strided store", "unordered indexed store", "unit-stride segment store"});
+  if (h.checker.failed()) return false;
+
+  for (unsigned k = 0; k < 4; k++) h.step();
+  uint32_t ue = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_VRF_UE));
+  std::printf("VRF_UE count %u\n", ue);
+  h.checker.expect(ue >= 2, h.cycle(), "poisoned words not counted as VRF_UE");
+  h.apb_write(NCV_RAS_IRQ_STATUS_OFFSET, NCV_RAS_CLASS_MASK);
+  h.apb_write(NCV_RAS_LOG_STATUS_OFFSET, NCV_RAS_LOG_VALID);
+  h.step();
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+}  // namespace tb
