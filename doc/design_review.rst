@@ -62,7 +62,9 @@ only once that test passes.
      - Store data is kept as register beats (at most 16 per store) and a
        512-entry store address queue holds one translated entry per element,
        segment or burst.
-     - Not covered: strided stores are not built
+     - Not covered as stated: strided stores run at every EEW and LMUL in
+       ``mem_strided_s1`` and ``mem_matrix_strided_s1``, but no test places
+       512 one-beat writes of a single store
    * - R5
      - critical
      - A double-bit error in an index word of a scatter sent clean data to a
@@ -71,7 +73,7 @@ only once that test passes.
      - An element whose address, index or mask bit comes from a poisoned word
        faults with cause 19, sends no AXI transaction and sets vstart to its
        index.
-     - Address-unit unit test (poisoned mask word faults with cause 19). Poisoned index words are not covered, because indexed forms are not built
+     - Address-unit unit test (poisoned mask word faults with cause 19); top-level ``poison_index`` (a gather and an ordered scatter with a poisoned index word)
    * - R6
      - major
      - A gather that used its destination as index faulted at element 3 while
@@ -172,3 +174,23 @@ only once that test passes.
      - The quarantine state has its own reset, asserted only with the
        interconnect, so a unit reset keeps quarantined IDs out of the pool.
      - Read and write ID pool unit tests (quarantine kept across a unit-only reset, counterexample of ``axi_ids.m``); ``axi_ids.m``
+
+2 Deviations from the Architecture
+==================================
+
+The design departs from the architecture where the following table lists.
+
+.. list-table:: Deviations
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Item
+     - Architecture
+     - Design and reason
+   * - Store address queue entry
+     - 512 entries of 64 bits in four fakeregfile_128x64 macros
+     - 512 entries of 78 bits in eight fakeregfile_128x64 macros. An indexed
+       store piece must keep its 51-bit block, its segment index (up to 511
+       at EEW 8) and its segment's first byte in the block, at least 65 bits
+       however packed, unless the 56-bit physical address is narrowed. The
+       layout is given in the microarchitecture, section 9.3.

@@ -17,62 +17,50 @@ The following table lists the failing tests and the reason for each.
 
    * - Test
      - Reason
-   * - ``random_mem_s1``
-     - Indexed stores and segment accesses complete with cause 2 (not
-       built). Every other form executes and matches the model.
-   * - ``random_mem_s2``
-     - As random_mem_s1.
-   * - ``random_mem_s3``
-     - As random_mem_s1.
-   * - ``fault_first``
-     - The segment forms (vlseg3e16ff.v, vlseg2e64ff.v) complete with cause 2
-       (not built). Every vle64ff.v and vle32ff.v trim and trap passes.
-   * - ``policy_lmul8``
-     - Indexed stores complete with cause 2 (not built). The indexed loads
-       execute and match the model.
-   * - ``scatter_repeat``
-     - Ordered indexed stores complete with cause 2 (not built).
-   * - ``mem_indexed_s1``
-     - Indexed stores complete with cause 2 (not built). The ordered and
-       unordered indexed loads execute and match the model.
-   * - ``mem_indexed_s2``
-     - As mem_indexed_s1.
-   * - ``mem_segment_s1``
-     - Segment loads and stores complete with cause 2 (not built).
-   * - ``mem_segment_s2``
-     - As mem_segment_s1.
-   * - ``mem_faults``
-     - Scatter and segment accesses complete with cause 2 (not built). The
-       gather and strided cases trap at their element and restart.
-   * - ``poison_index``
-     - The ordered indexed store completes with cause 2 (not built). The
-       gather with a poisoned index word traps with cause 19 at that element.
    * - ``reads_outstanding``
      - A stream of vle64.v at LMUL 2 keeps at most 15 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``spike_segment``
-     - Unit-stride, strided and indexed segment accesses complete with cause 2
-       (not built) where Spike executes them.
    * - ``gather``
-     - Measured 0.441 elements per cycle against the 0.75 target (2323 cycles
-       for 1024 elements with the index registers loaded ahead, 0.390 for the
+     - Measured 0.556 elements per cycle against the 0.75 target (1843 cycles
+       for 1024 elements with the index registers loaded ahead, 0.477 for the
        simple loop).
 
 2 Features not yet verified
 ===========================
 
-Every memory test fails while a form it aims at completes with cause 2 as
-not built, so the tests of section 1 report the missing forms rather than
-pass on a trap. The reference model executes every form, and
-``model_vs_spike`` checks it against Spike on gather, strided, segment
-(unit-stride, strided and indexed) and fault-only-first kernels. The plusarg
-``+model_full`` runs a test against that full execution. The unit does not
-yet execute indexed stores or segment forms, so their address, ordering and
-fault paths are checked in the address unit's own testbench and in the model
-only. A strided access with rs2 = x0, where elements may share a request, is
-checked in the address unit's testbench only, because the harness always
-names x11 for the stride.
+Every memory form executes, and the decoder no longer has a switch for
+forms that are not built. The reference model executes every form, and
+``model_vs_spike`` checks it against Spike on gather, scatter (repeated
+offsets, 8-bit indices at EMUL 1/8, 64-bit indices at EMUL 8), strided,
+segment (unit-stride, strided and indexed) and fault-only-first kernels,
+segment fault-only-first included. A strided access with rs2 = x0, where
+elements may share a request, is checked in the address unit's testbench
+only, because the harness always names x11 for the stride.
+
+Two rules of the model are not checked against Spike. A segment that faults
+partway keeps every field in the registers (``doc/interface.rst`` section 4)
+and in memory, where Spike writes the fields below the faulting one, so the
+kernels place their faults on a segment boundary. The trimmed vl of a
+fault-only-first load is not compared either, because every replayed
+instruction takes vl from the Spike log. Both rules, and every index EEW
+against every SEW and LMUL for indexed stores, are checked by hand-computed
+cases in ``model_selftest``, and ``fault_first`` checks a fault-only-first
+segment that straddles a page boundary at the unit.
+
+Seeds outside the suite were swept for the segment forms. The runs of
+``mem_segment`` with seeds 8, 16 and 17, ``mem_backpressure`` with seed 11
+and ``mem_matrix_segment`` with seeds 2, 3, 6, 7 and 8 found strided segment
+accesses that lost or misread the bytes of a segment sharing a block with
+its neighbour, and a read-out that passed rows not yet allocated. Both are
+fixed, and those seeds pass. The sweep was not repeated at a larger scale
+after the fixes.
+
+The model reports an address fault ahead of a poisoned store data word at
+the same element (``doc/interface.rst`` section 6), but the harness injects
+every poisoned word as an address-side fault. ``poison_store`` places no
+address fault on the poisoned element, so that precedence is checked in
+``model_selftest`` only.
 
 The error collisions of the load and store buffers (two classes in one
 event, and counts above seven) are checked in the RAS and memory unit tests
@@ -86,9 +74,8 @@ in one cycle. The plusarg ``+resolve_commit_same`` allows it.
 3 Features not built
 ====================
 
-The following features of the requirements are not built. An instruction
-whose execution is missing completes with cause 2 (illegal instruction), as
-``doc/interface.rst`` section 4 lists.
+The following parts of the requirements' flow are not done. Every
+instruction of the V extension that the interface calls legal executes.
 
 .. list-table:: Features not built
    :header-rows: 1
@@ -96,12 +83,6 @@ whose execution is missing completes with cause 2 (illegal instruction), as
 
    * - Feature
      - State
-   * - Indexed stores and segment accesses
-     - Indexed stores (ordered and unordered) and segment accesses of every
-       kind, including segment fault-only-first loads, raise cause 2. The
-       address unit generates their requests, but the memory unit has no
-       store side for scatters (a second piece of an element needs the
-       element's start offset) and no field-wise return for segments.
    * - Full-design synthesis
      - ``make synth`` of ``ncv_top`` was stopped by the operating system at
        10.2 GB after 53 minutes, in the first optimization pass after
@@ -153,20 +134,33 @@ measured figure and the make target that measured it.
        flight, so this stream cannot reach 48 with the bursts of the
        architecture.
    * - Gather
-     - 0.441
-     - Misses 0.75 elements per cycle (``make test``, ``gather``). The simple
-       loop, with each index load right before its gather, reaches 0.390.
+     - 0.556
+     - Misses 0.75 elements per cycle after two attempts (``make test``,
+       ``gather``). The simple loop, with each index load right before its
+       gather, reaches 0.477. The read-out alone streams 0.918 elements per
+       cycle (``make unit-mem``). At the top, one gather is in the load
+       table at a time, because a load issues only once every beat of its
+       old destination group is written and each gather of the loop writes
+       the destination of the one before. Issuing loads ahead of their old
+       destination, with the old-destination read waiting beat by beat, is
+       the change this needs.
    * - 400 MHz
-     - -2,678.8 ps
+     - -1,614.3 ps
      - Unit synthesis before placement (``make synth UNIT=<unit>``) misses
-       timing in ``ncv_mem`` by 2,678.8 ps (B response through the write
-       tracking into the per-burst counters, and the AR sent combinationally
-       from the accepted request, which misses even at BC) and in
-       ``ncv_issue`` by 320.6 ps on the port-to-port path from the write-back
-       broadcast through the load-store queue selection to the address-unit
-       micro-op, after two rounds of fixes (-454.9 ps before). The full design
-       has not finished synthesis, and only ``ncv_ras`` has been laid out
-       (``syn/README.rst``).
+       timing in ``ncv_mem`` by 1,614.3 ps at WC (R channel ID through the
+       read ID lookup and the read-out select into the row count) and meets
+       BC. The B response and the AR path from the channel now meet timing
+       (-2,678.8 ps and -413.5 ps at BC before). Every remaining ``ncv_mem``
+       path below -1,000 ps runs in the load read-out (``syn/README.rst``
+       section 6.2). Synthesized alone, ``ncv_mem_stq`` misses by 681.6 ps
+       on the port-to-port load-hold path and ``ncv_mem_wreng`` by 1,256.8 ps
+       from the drain job through the store record and byte mask into the
+       write ID pool, with the job input taken 750 ps into the cycle.
+       ``ncv_issue`` misses by 320.6 ps on the port-to-port
+       path from the write-back broadcast through the load-store queue
+       selection to the address-unit micro-op, after two rounds of fixes
+       (-454.9 ps before). The full design has not finished synthesis, and
+       only ``ncv_ras`` has been laid out (``syn/README.rst``).
    * - Mutants
      - 29 of 30 killed
      - Meets the target (``make mutants``, in CI). Row 25 survives and is
@@ -212,8 +206,25 @@ of them fails a test today.
        A divide beat stops the FP pipe, and divide throughput is one beat
        per about 31 cycles.
    * - File size
-     - ``ncv_agu.sv`` holds about 690 lines of logic, past the house limit
-       of about 600.
+     - ``ncv_mem_wreng.sv`` holds about 656 lines of logic, past the house
+       limit of about 600.
+   * - Store address queue width
+     - An entry holds 78 bits, so the queue takes eight fakeregfile_128x64
+       macros where the architecture planned four of 64 bits. A scatter
+       piece needs its element index and block byte next to the 51-bit block
+       address (``doc/microarchitecture.rst`` section 9.3).
+   * - Walked stores
+     - Scatters, strided and segment stores form their write beats one field
+       element per cycle, so a unit-stride segment store of 8-bit elements
+       writes about one byte per cycle. Pieces already queued past a fault
+       are sent with no byte strobe. The load hold of a scatter uses the
+       bounding range of its blocks.
+   * - Store flush accounting
+     - The store table now counts the address-queue entries and data beats
+       kept at a flush from positions recorded at each store's header and
+       first data beat. The earlier sum over the 32 slots gave a different
+       count at one flush of ``random_spec_s2`` and was followed by the
+       ``a_data_room`` assertion. Its cause was not found.
    * - Issue-queue area
      - The issue unit holds about 34,800 flops, most of them queue payloads of
        about 600 bits per entry and the six-beat operand streams of the FP

@@ -53,13 +53,12 @@ The following features are built and run in the top-level or unit tests.
 | Integer | Every integer and fixed-point instruction with vxrm and vxsat, 64x64 multiply-accumulate, radix-4 divider, carry-split sub-word adder |
 | Floating point | FP32 and FP64 FMA family with widening forms, compares, min/max, sign injection, class, merge, every conversion, vfrec7, vfrsqrt7, divide and square root, all rounding modes and flags |
 | Permutation | Slides, scalar moves, vrgather, vrgatherei16, vcompress, mask-logical and mask-scan instructions, viota, vid, integer reductions, FP reductions (ordered and unordered sums, min and max, widening forms) on the unit's own pipelined FP adder |
-| Memory | Unit-stride, whole-register, mask and strided loads and stores, unit-stride fault-only-first loads, indexed loads (ordered and unordered) with elements in one 32-byte block sharing a read, 16-entry micro-TLB with two misses outstanding, 48 read and 16 write IDs, load and store tables as deep as the ROB, store commit and drain, same-AWID ordering of overlapping writes, load hold against older stores, poisoned store data reported as a hardware error, watchdog with quarantine on its own reset |
+| Memory | Every V 1.0 access form: unit-stride, whole-register, mask, strided, indexed (ordered and unordered) and segment loads and stores, fault-only-first loads including segment forms, gathers whose elements in one 32-byte block share a read, ordered scatters with repeated addresses kept in element order, 16-entry micro-TLB with two misses outstanding, 48 read and 16 write IDs, load and store tables as deep as the ROB, store commit and drain, same-AWID ordering of overlapping writes, load hold against older stores, poisoned store data reported as a hardware error, watchdog with quarantine on its own reset |
 | RAS | SECDED on the register file and both buffers, poison, APB counters that count every corrected and uncorrectable word once, first-error log and interrupt |
 
-Instructions whose execution is not built complete with an illegal-instruction
-exception. The list is in section 4 of `doc/interface.rst`, and
-`doc/known_issues.rst` lists every missing feature, missed target and failing
-test.
+Every instruction that `doc/interface.rst` section 4 calls legal executes.
+`doc/known_issues.rst` lists every missed target, failing test and part of
+the flow not yet done.
 
 ## Measured results
 
@@ -72,9 +71,9 @@ target that produced it.
 | vse64 at LMUL 8 over 16 KiB, 40-cycle memory | 94.3 % of 32 B per cycle | 90 % | `make test` (`bw_vse64`) |
 | Dependent vfmacc.vv chain at LMUL 8 | 97.6 % of four FP64 FMAs per cycle | 90 % | `make test` (`fma_chain`) |
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
-| vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.441 elements per cycle | 0.75 elements per cycle | `make test` (`gather`) |
+| vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.556 elements per cycle | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 15 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing, `ncv_mem` misses by 2,678.8 ps (B response into the write tracking, AR sent combinationally from the request) and `ncv_issue` by 320.6 ps (write-back broadcast to the address-unit micro-op, port to port) | 0 ps | `make synth UNIT=<unit>` |
+| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing, `ncv_mem` misses by 1,614.3 ps (R channel ID through the load read-out select into the row count) and `ncv_issue` by 320.6 ps (write-back broadcast to the address-unit micro-op, port to port) | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 29 of 30, row 25 waived as equivalent (argued, not proved on the present rename stage) | 30, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 89.9 % lines, 91.7 % branches, measured before the strided, gather and FP reduction tests were added | 90 % | `make coverage` |
