@@ -102,6 +102,7 @@ rtl/ncv_mem_readout.sv
 rtl/ncv_mem_staq.sv
 rtl/ncv_mem_stq.sv
 rtl/ncv_mem_wr_track.sv
+rtl/ncv_mem_wwalk.sv
 rtl/ncv_mem_wreng.sv
 rtl/ncv_mem.sv
 rtl/ncv_ras.sv

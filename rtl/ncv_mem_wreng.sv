@@ -324,115 +324,35 @@ module ncv_mem_wreng
   // Element walk
   // --------------------------------------------------------------------------
 
-  // One field element per cycle. The walk of a job starts from the element
-  // named in the job without a setup cycle. s_start is the byte where the
-  // current segment starts, relative to the current beat, and a field
-  // element lies at s_start + (field << eew). A unit-stride segment burst
-  // walks its beats in turn. Strided and indexed jobs are one beat, and a
-  // strided job takes the next segment while it starts in the same block.
-  logic                      s_started_q;
-  vl_t                       s_elem_q;
-  logic        [        2:0] s_field_q;
-  logic signed [        7:0] s_start_q;
-  vl_t                       s_elem;
-  logic        [        2:0] s_field;
-  logic signed [        7:0] s_start;
   logic signed [        7:0] s_pos;
-  logic signed [        7:0] s_after;
-  logic signed [        7:0] stride_next;
-  logic signed [        7:0] run_next;
-  logic                      s_field_last;
-  logic                      s_elem_last;
-  logic                      s_beat_last;
   logic                      s_active;
   logic        [StBeatW-1:0] s_beat;
   logic        [        4:0] s_src;
-  vl_t                       n_elem;
-  logic        [        2:0] n_field;
-  logic signed [        7:0] n_start;
   logic                      n_beat;
   logic                      w_end;
   logic                      w_beat_end;
 
-  always_comb begin
-    s_elem = s_started_q ? s_elem_q : vl_t'(wq_head.walk.elem);
-    s_field = s_started_q ? s_field_q : wq_head.walk.field;
-    s_start = s_started_q ? s_start_q : wq_head.walk.start;
-    s_pos = s_start + 8'(8'(s_field) << w_info.eew);
-    s_after = s_pos + 8'(8'd1 << w_info.eew);
-    stride_next = s_start + 8'(signed'(w_info.stride_low));
-    run_next = s_start + 8'((8'(w_info.nf) + 8'd1) << w_info.eew);
-    s_field_last = s_field == w_info.nf;
-    s_elem_last = s_elem + vl_t'(1) == w_info.vl;
-    s_beat_last = wj_q == wq_head.beats_m1;
-    s_active     = s_elem >= vl_t'(w_info.vstart) && s_elem < wq_head.lim
-                   && (!w_info.masked || w_mask[s_elem[ElemW-1:0]]);
-    s_beat       = StBeatW'((13'(s_elem) << w_info.eew) >> 5)
-                   + StBeatW'(StBeatW'(s_field) << w_info.field_shift);
-    s_src = 5'(s_elem << w_info.eew);
-  end
-
-  // Next field element, and whether the W beat (and the job) ends with
-  // this one
-  always_comb begin
-    n_elem     = s_elem;
-    n_field    = s_field;
-    n_start    = s_start;
-    n_beat     = 1'b0;
-    w_beat_end = 1'b0;
-    w_end      = 1'b0;
-    if (s_after > 8'sd32 || (s_after == 8'sd32 && !s_field_last)) begin
-      // The element, or the next field, goes on in the next block
-      w_beat_end = 1'b1;
-      if (w_info.walk == StSegUnit && !s_beat_last) begin
-        n_beat  = 1'b1;
-        n_start = s_start - 8'sd32;
-        n_field = (s_after > 8'sd32) ? s_field : s_field + 3'd1;
-      end else begin
-        w_end = 1'b1;
-      end
-    end else if (!s_field_last) begin
-      n_field = s_field + 3'd1;
-    end else if (s_elem_last || w_info.walk == StIndexed) begin
-      w_beat_end = 1'b1;
-      w_end      = 1'b1;
-    end else if (w_info.walk == StStrided) begin
-      n_elem  = s_elem + vl_t'(1);
-      n_field = '0;
-      n_start = stride_next;
-      if (!w_info.stride_small || stride_next < 8'sd0 || stride_next >= 8'sd32) begin
-        w_beat_end = 1'b1;
-        w_end      = 1'b1;
-      end
-    end else begin
-      n_elem  = s_elem + vl_t'(1);
-      n_field = '0;
-      n_start = run_next;
-      if (run_next == 8'sd32) begin
-        w_beat_end = 1'b1;
-        n_beat     = !s_beat_last;
-        n_start    = '0;
-        w_end      = s_beat_last;
-      end
-    end
-  end
+  ncv_mem_wwalk u_walk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .walk_i     (wq_head.walk),
+      .info_i     (w_info),
+      .lim_i      (wq_head.lim),
+      .beats_m1_i (wq_head.beats_m1),
+      .beat_i     (wj_q),
+      .mask_i     (w_mask),
+      .step_i     (sel_go && w_walked),
+      .pos_o      (s_pos),
+      .active_o   (s_active),
+      .beat_o     (s_beat),
+      .src_o      (s_src),
+      .next_beat_o(n_beat),
+      .beat_end_o (w_beat_end),
+      .end_o      (w_end)
+  );
 
   assign job_end  = w_walked ? w_end : wj_q == wq_head.beats_m1;
   assign beat_end = !w_walked || w_beat_end;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s_started_q <= 1'b0;
-      s_elem_q    <= '0;
-      s_field_q   <= '0;
-      s_start_q   <= '0;
-    end else if (sel_go && w_walked) begin
-      s_started_q <= !w_end;
-      s_elem_q    <= n_elem;
-      s_field_q   <= n_field;
-      s_start_q   <= n_start;
-    end
-  end
 
   always_comb begin
     act0 = need0 ? beat_active(BeatIdxW'(d0), w_info.eew, vl_t'(w_info.vstart), wq_head.lim,
@@ -795,16 +715,6 @@ module ncv_mem_wreng
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i |-> 3'(job_i.block[1:0]) + 3'(job_i.beats_m1) < 3'd4)
   else $error("write burst crosses a 128-byte boundary");
-
-  a_walk_in_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sel_go && w_walked |-> s_pos < 8'sd32 && s_after > 8'sd0)
-  else $error("walked field element outside its W beat");
-
-  a_walk_burst_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sel_go && w_walked && w_end |-> s_beat_last)
-  else $error("walk ended before the last beat of its burst");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

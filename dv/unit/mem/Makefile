@@ -35,6 +35,7 @@ MEM_SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
                $(ROOT)/rtl/ncv_mem_staq.sv \
                $(ROOT)/rtl/ncv_mem_stq.sv \
                $(ROOT)/rtl/ncv_mem_wr_track.sv \
+               $(ROOT)/rtl/ncv_mem_wwalk.sv \
                $(ROOT)/rtl/ncv_mem_wreng.sv \
                $(ROOT)/rtl/ncv_mem.sv \
                ncv_mem_tb.sv
