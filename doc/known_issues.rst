@@ -205,9 +205,6 @@ of them fails a test today.
        FMA depth of six cycles instead of two, which adds chaining latency.
        A divide beat stops the FP pipe, and divide throughput is one beat
        per about 31 cycles.
-   * - File size
-     - ``ncv_mem_wreng.sv`` holds about 656 lines of logic, past the house
-       limit of about 600.
    * - Store address queue width
      - An entry holds 78 bits, so the queue takes eight fakeregfile_128x64
        macros where the architecture planned four of 64 bits. A scatter

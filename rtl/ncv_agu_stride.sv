@@ -176,6 +176,8 @@ module ncv_agu_stride
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_take_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_take_i |-> req_valid_o)

@@ -370,6 +370,8 @@ module ncv_mem
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   initial begin
     assert (Cfg == NcvCfg)

@@ -504,6 +504,8 @@ module ncv_mem_ldgather
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_take_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> ready_o)

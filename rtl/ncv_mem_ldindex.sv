@@ -122,6 +122,8 @@ module ncv_mem_ldindex
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_record_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -189,6 +189,8 @@ module ncv_mem_ldold
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_old_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) old_count_q <= (OldPtrW + 1)'(OldDepth))

@@ -301,6 +301,8 @@ module ncv_mem_ldtable
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   initial begin
     assert (LdSlots >= RobEntries)

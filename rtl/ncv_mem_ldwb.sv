@@ -325,6 +325,8 @@ module ncv_mem_ldwb
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_push |-> out_slot < (OutDepth + 1)'(OutDepth))

@@ -48,7 +48,8 @@ package ncv_mem_pkg;
     return bits;
   endfunction
 
-  // Element index of byte x of a data-group beat
+  // Element index of byte x of a data-group beat. Only the low five bits of
+  // x are used.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic vl_t byte_elem(logic [BeatIdxW-1:0] beat, eew_e eew, int unsigned x);
     vl_t byte_index;

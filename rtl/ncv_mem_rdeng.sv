@@ -348,6 +348,8 @@ module ncv_mem_rdeng
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=>

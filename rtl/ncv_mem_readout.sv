@@ -58,6 +58,7 @@ module ncv_mem_readout
   // ==========================================================================
 
   ld_count_t               count;
+  // The head load's record, of which the read-out uses a few fields
   /* verilator lint_off UNUSEDSIGNAL */
   ld_info_t                info;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -464,6 +465,8 @@ module ncv_mem_readout
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_rows_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_used_q <= RowCntW'(LdRows))

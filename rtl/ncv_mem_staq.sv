@@ -52,7 +52,7 @@ module ncv_mem_staq
   // walk_pos in its first block. An indexed piece names that byte in
   // offset. A unit-stride segment burst starts at the field element holding
   // its first byte, element k = reg_offset >> eew of the byte run, of
-  // segment k / (nf + 1).
+  // segment k / (nf + 1). The quotient is the product's upper bits.
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [   20:0] run_product;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -149,6 +149,8 @@ module ncv_mem_staq
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_run_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

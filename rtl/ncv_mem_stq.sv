@@ -730,6 +730,8 @@ module ncv_mem_stq
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_commit_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

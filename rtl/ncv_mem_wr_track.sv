@@ -148,6 +148,8 @@ module ncv_mem_wr_track
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset, which Verilator reports as a reset net used
+  // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_track_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> track_free != '0)
