@@ -34,6 +34,7 @@ test: $(BUILD_DIR)/Vncv_agu_tb
 	@for seed in $(SEEDS); do $< $$seed $(CYCLES) || exit 1; done
 
 $(BUILD_DIR)/Vncv_agu_tb: $(SOURCES) ncv_agu_test.cpp
+	mkdir -p $(BUILD_DIR)
 	$(VERILATOR) $(VERILATOR_FLAGS) --top-module ncv_agu_tb \
 	  --Mdir $(BUILD_DIR) -o Vncv_agu_tb \
 	  $(SOURCES) $(abspath ncv_agu_test.cpp)
