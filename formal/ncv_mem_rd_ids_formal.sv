@@ -45,9 +45,8 @@ module ncv_mem_rd_ids_formal
   logic                 idle;
 
   ncv_mem_rd_ids #(
-      .NumIds  (NumIds),
-      .RowW    (RowW),
-      .BeatCntW(BeatCntW)
+      .NumIds(NumIds),
+      .RowW  (RowW)
   ) u_ids (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

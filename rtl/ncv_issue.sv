@@ -52,6 +52,10 @@ module ncv_issue
     input  logic        store_beat_ready_i,
     output store_beat_t store_beat_o,
 
+    // Beats written, for the old destination reads of loads
+    output logic [NumPhysRegs-1:0] stored0_o,
+    output logic [NumPhysRegs-1:0] stored1_o,
+
     // Selection events, one per queue (observed by the testbench)
     output logic    [NumQueues-1:0] select_valid_o,
     output rob_id_t [NumQueues-1:0] select_rob_id_o
@@ -85,6 +89,9 @@ module ncv_issue
 
   preg_vec_t issued_set;
 
+  assign stored0_o = stored0;
+  assign stored1_o = stored1;
+
   ncv_issue_scoreboard u_scoreboard (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -108,16 +115,16 @@ module ncv_issue
   logic                         new_live;
   logic         [NumQueues-1:0] insert;
 
-  assign new_queue            = fu_queue(issue_uop_i.uop.fu);
-  assign new_streamed         = new_queue == QueueInt || new_queue == QueueMulFp;
+  assign new_queue          = fu_queue(issue_uop_i.uop.fu);
+  assign new_streamed       = new_queue == QueueInt || new_queue == QueueMulFp;
 
-  assign new_entry.ruop       = issue_uop_i;
-  assign new_entry.info       = seq_info(issue_uop_i.uop);
-  assign new_entry.need_all   = need_all(issue_uop_i);
-  assign new_entry.need_first = new_streamed ? need_first(issue_uop_i) : '0;
-  assign new_entry.pipe       = issue_uop_i.uop.fu == FuFpu || issue_uop_i.uop.fu == FuStore;
+  assign new_entry.ruop     = issue_uop_i;
+  assign new_entry.info     = seq_info(issue_uop_i.uop);
+  assign new_entry.need_all = need_all(issue_uop_i);
+  assign new_entry.first    = new_streamed ? need_first(issue_uop_i) : '0;
+  assign new_entry.pipe     = issue_uop_i.uop.fu == FuFpu || issue_uop_i.uop.fu == FuStore;
 
-  assign new_live             = issue_valid_i && !flush_hits(flush_i, issue_uop_i.rob_id);
+  assign new_live           = issue_valid_i && !flush_hits(flush_i, issue_uop_i.rob_id);
 
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_insert
     assign insert[queue] = new_live && new_queue == queue_e'(queue);
@@ -142,10 +149,13 @@ module ncv_issue
     // Streamed entries need an issued producer for every source register
     // and beat 0 of each stream. The others need every source beat stored,
     // one cycle after its broadcast, which keeps the write-back ports off
-    // the permutation and address unit hand-off.
+    // the permutation and address unit hand-off. A streamed entry counts as
+    // chaining until its sources are stored, one cycle longer than the
+    // broadcast would allow, so that its hold rule reads registers only.
     ncv_issue_queue #(
         .Entries    (QueueEntries),
         .InOrder    (queue == QueueLdSt),
+        .FirstBeats (Streamed),
         .HoldChained(Streamed),
         .HoldOffer  (queue == QueuePerm || queue == QueueLdSt)
     ) u_queue (
@@ -156,8 +166,9 @@ module ncv_issue
         .ready_o       (queue_ready_o[queue]),
         .flush_i       (flush_i),
         .source_ready_i(Streamed ? issued : (stored0 & stored1)),
-        .first_ready_i (written0),
-        .incomplete_i  (~(written0 & written1)),
+        .stored0_i     (stored0),
+        .wb_i          (vrf_wb_i),
+        .incomplete_i  (~(stored0 & stored1)),
         .pipe_avail_i  (pipe_avail[queue]),
         .cand_valid_o  (cand_valid[queue]),
         .cand_o        (cand[queue]),

@@ -34,14 +34,20 @@ package ncv_issue_pkg;
     count_t [NumStreams-1:0] beats;
   } seq_info_t;
 
+  // Register holding beat 0 of each stream, where the stream is read
+  typedef struct packed {
+    logic [NumStreams-1:0]  need;
+    preg_t [NumStreams-1:0] preg;
+  } first_beats_t;
+
   // Queue payload. pipe picks MUL or FPU in the multiply/FP queue and
   // store in the load-store queue.
   typedef struct packed {
-    ruop_t     ruop;
-    seq_info_t info;
-    preg_vec_t need_all;
-    preg_vec_t need_first;
-    logic      pipe;
+    ruop_t        ruop;
+    seq_info_t    info;
+    preg_vec_t    need_all;
+    first_beats_t first;
+    logic         pipe;
   } queue_entry_t;
 
   typedef struct packed {
@@ -190,8 +196,10 @@ package ncv_issue_pkg;
   // --------------------------------------------------------------------------
 
   // Every register an instruction waits on. A store leaves its data group
-  // to the store-data sequencer, and a load waits for its old destination
-  // because the memory unit reads it without a scoreboard.
+  // to the store-data sequencer. A load leaves its old destination to the
+  // memory unit, which reads each beat once the scoreboard has it stored,
+  // so a gather can enter the load table behind the one that writes its
+  // old destination.
   function automatic preg_vec_t need_all(ruop_t ruop);
     preg_vec_t vec;
     uop_t      uop;
@@ -203,25 +211,27 @@ package ncv_issue_pkg;
       if (reads_vs1(uop)) vec |= group_vec(ruop.vs1_preg, opnd_nregs(uop.vs1));
       if (uop.vs2.valid) vec |= group_vec(ruop.vs2_preg, opnd_nregs(uop.vs2));
     end
-    if (uop.vd_read && uop.fu != FuStore) begin
+    if (uop.vd_read && uop.fu != FuStore && uop.fu != FuLoad) begin
       vec |= group_vec(ruop.vd_old_preg, vd_group_nregs(uop));
     end
     if (uop.masked) vec |= preg_onehot(ruop.v0_preg);
     return vec;
   endfunction
 
-  // Registers whose beat 0 must be written before a streamed instruction
-  // wakes
-  function automatic preg_vec_t need_first(ruop_t ruop);
-    preg_vec_t vec;
-    uop_t      uop;
-    uop = ruop.uop;
-    vec = '0;
-    if (reads_vs1(uop)) vec |= preg_onehot(ruop.vs1_preg[0]);
-    if (uop.vs2.valid) vec |= preg_onehot(ruop.vs2_preg[0]);
-    if (uop.vd_read) vec |= preg_onehot(ruop.vd_old_preg[0]);
-    if (uop.masked) vec |= preg_onehot(ruop.v0_preg);
-    return vec;
+  // Beats 0 that must be written before a streamed instruction wakes
+  function automatic first_beats_t need_first(ruop_t ruop);
+    first_beats_t first;
+    uop_t         uop;
+    uop                    = ruop.uop;
+    first.need[StreamVs1]  = reads_vs1(uop);
+    first.need[StreamVs2]  = uop.vs2.valid;
+    first.need[StreamVd]   = uop.vd_read;
+    first.need[StreamMask] = uop.masked;
+    first.preg[StreamVs1]  = ruop.vs1_preg[0];
+    first.preg[StreamVs2]  = ruop.vs2_preg[0];
+    first.preg[StreamVd]   = ruop.vd_old_preg[0];
+    first.preg[StreamMask] = ruop.v0_preg;
+    return first;
   endfunction
 
   // A beat is written once it is stored or broadcast in this cycle. Only

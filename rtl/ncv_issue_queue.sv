@@ -9,6 +9,7 @@ module ncv_issue_queue
 #(
     parameter int unsigned Entries     = QueueEntries,
     parameter bit          InOrder     = 1'b0,
+    parameter bit          FirstBeats  = 1'b0,
     parameter bit          HoldChained = 1'b0,
     parameter bit          HoldOffer   = 1'b0
 ) (
@@ -21,10 +22,12 @@ module ncv_issue_queue
 
     input flush_t flush_i,
 
-    // Registers that satisfy need_all and need_first
-    input preg_vec_t source_ready_i,
-    input preg_vec_t first_ready_i,
-    input preg_vec_t incomplete_i,
+    // Registers that satisfy need_all, and the beat 0 state for the first
+    // beats
+    input preg_vec_t                source_ready_i,
+    input preg_vec_t                stored0_i,
+    input vrf_wb_t   [NumBanks-1:0] wb_i,
+    input preg_vec_t                incomplete_i,
 
     // Pipes that can take an instruction this cycle, by entry pipe bit
     input  logic         [1:0] pipe_avail_i,
@@ -53,10 +56,26 @@ module ncv_issue_queue
   // --------------------------------------------------------------------------
 
   for (genvar idx = 0; idx < Entries; idx++) begin : g_wake
-    logic [Entries-1:0] older_same_pipe;
+    logic [   Entries-1:0] older_same_pipe;
+    logic [NumStreams-1:0] first_written;
+
+    // Beat 0 of a register is broadcast only by bank {preg[0], 0}, so each
+    // stream compares its register with that bank alone. This keeps the
+    // write-back ports off the wide decode and reduction of the scoreboard.
+    for (genvar st = 0; st < NumStreams; st++) begin : g_first
+      preg_t first_preg;
+      logic  bank_valid;
+      preg_t bank_preg;
+
+      assign first_preg = entry_q[idx].first.preg[st];
+      assign bank_valid = wb_i[{first_preg[0], 1'b0}].valid;
+      assign bank_preg = wb_i[{first_preg[0], 1'b0}].preg;
+      assign first_written[st] = !entry_q[idx].first.need[st] || stored0_i[first_preg] ||
+                                 (bank_valid && bank_preg == first_preg);
+    end
 
     assign wake[idx] = ((entry_q[idx].need_all & ~source_ready_i) == '0) &&
-                       ((entry_q[idx].need_first & ~first_ready_i) == '0);
+                       (!FirstBeats || (&first_written));
 
     // A consumer that chains on a source still being written may hold its
     // sequencer for as long as that producer is held, and a load can be held
@@ -116,7 +135,13 @@ module ncv_issue_queue
     end
   end
 
-  assign cand_valid_o = pick != '0;
+  // Oldest-ready select always picks when an entry is eligible, which
+  // keeps the pick itself off the valid
+  if (InOrder || HoldOffer) begin : g_cand_pick
+    assign cand_valid_o = pick != '0;
+  end else begin : g_cand_eligible
+    assign cand_valid_o = eligible != '0;
+  end
 
   // --------------------------------------------------------------------------
   // Insert and remove
@@ -178,6 +203,9 @@ module ncv_issue_queue
 
   assert property (cand_valid_o |-> !flush_i.valid)
   else $error("select in a flush cycle");
+
+  assert property (cand_valid_o == (pick != '0))
+  else $error("candidate valid and pick disagree");
 
   if (HoldOffer) begin : g_offer_check
     assert property (cand_valid_o && !take_i |=> flush_i.valid || cand_valid_o)

@@ -33,8 +33,8 @@ module ncv_issue_scoreboard
   // --------------------------------------------------------------------------
 
   // A broadcast counts in its own cycle because the VRF write bypass serves
-  // a read granted in the cycle of the write. The read streams take the
-  // stored bits and compare the broadcast themselves.
+  // a read granted in the cycle of the write. The queues and the read
+  // streams take the stored bits and compare the broadcast themselves.
   always_comb begin
     wb_set0 = '0;
     wb_set1 = '0;

@@ -28,6 +28,10 @@ module ncv_mem
     output logic        store_beat_ready_o,
     input  store_beat_t store_beat_i,
 
+    // Beats written, from the issue scoreboard
+    input logic [NumPhysRegs-1:0] stored0_i,
+    input logic [NumPhysRegs-1:0] stored1_i,
+
     // VRF read port (old destination) and write port (load data)
     output logic        rd_valid_o,
     output vrf_rd_req_t rd_req_o,
@@ -96,7 +100,6 @@ module ncv_mem
   logic    range_live;
   logic    range_live_q;
   logic    hold_checked_q;
-  logic    hold_q;
   logic    load_wait;
   logic    gather_hold;
 
@@ -127,23 +130,22 @@ module ncv_mem
 
   // Load hold check
   // While a store range is live, a load request is compared with the store
-  // table in its first cycle and sent in the next on the registered result,
-  // which keeps the comparison off the AR port. Without a flush the waiting
-  // transfer stays unchanged, and the table can only release ranges while a
-  // load waits on the channel, so the stored result remains safe. The live
-  // flag may lag the table by one cycle, because a load header always
-  // separates a store request from the next load request.
-  assign load_wait   = range_live_q && !(hold_checked_q && !hold_q);
+  // table in its first cycle and sent in the next on the result, which the
+  // store table registers, so the comparison stays off the AR port. Without
+  // a flush the waiting transfer stays unchanged, and the table can only
+  // release ranges while a load waits on the channel, so the stored result
+  // remains safe. The live flag may lag the table by one cycle, because a
+  // load header always separates a store request from the next load
+  // request.
+  assign load_wait   = range_live_q && !(hold_checked_q && !load_hold);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_live_q   <= 1'b0;
       hold_checked_q <= 1'b0;
-      hold_q         <= 1'b0;
     end else begin
       range_live_q   <= range_live;
       hold_checked_q <= ld_req && ld_req_ar && !ld_req_take && !flush_i.valid;
-      hold_q         <= load_hold;
     end
   end
 
@@ -159,6 +161,9 @@ module ncv_mem
   logic [              LdRows-1:0]           row_pend;
   logic [              LdRows-1:0]           row_fill;
   logic [              LdRows-1:0]           row_err;
+  logic                                      deliver_valid;
+  logic [              LdRowW-1:0]           deliver_row;
+  logic                                      deliver_err;
   logic                                      buf_rd_en;
   logic [              LdRowW-1:0]           buf_rd_row;
   logic [                     1:0][BufW-1:0] buf_rd_data;
@@ -166,69 +171,77 @@ module ncv_mem
   logic                                      rd_idle;
 
   ncv_mem_rdeng u_rdeng (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .axi_rst_ni   (axi_rst_ni),
-      .req_valid_i  (ld_req && ld_req_ar && !load_wait && !gather_hold),
-      .req_ready_o  (ar_req_ready),
-      .req_i        (lsu_req_i.req),
-      .alloc_valid_i(row_alloc_valid_i),
-      .alloc_row_i  (lsu_rsp_o.row_tail),
-      .alloc_count_i(row_alloc_count_i),
-      .ar_valid_o   (ar_valid),
-      .ar_ready_i   (axi_rsp_i.ar_ready),
-      .ar_id_o      (ar_id),
-      .ar_addr_o    (ar_addr),
-      .ar_len_o     (ar_len),
-      .r_ready_o    (r_ready),
-      .r_valid_i    (axi_rsp_i.r_valid),
-      .r_id_i       (axi_rsp_i.r.id),
-      .r_data_i     (axi_rsp_i.r.data),
-      .r_resp_i     (axi_rsp_i.r.resp),
-      .r_last_i     (axi_rsp_i.r.last),
-      .row_pend_o   (row_pend),
-      .row_fill_o   (row_fill),
-      .row_err_o    (row_err),
-      .rd_en_i      (buf_rd_en),
-      .rd_row_i     (buf_rd_row),
-      .rd_data_o    (buf_rd_data),
-      .flush_i      (flush_i),
-      .epoch_i      (epoch),
-      .event_o      (ras_event_o[2]),
-      .quarantined_o(rd_quarantined),
-      .idle_o       (rd_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .axi_rst_ni     (axi_rst_ni),
+      .req_valid_i    (ld_req && ld_req_ar && !load_wait && !gather_hold),
+      .req_ready_o    (ar_req_ready),
+      .req_i          (lsu_req_i.req),
+      .alloc_valid_i  (row_alloc_valid_i),
+      .alloc_row_i    (lsu_rsp_o.row_tail),
+      .alloc_count_i  (row_alloc_count_i),
+      .ar_valid_o     (ar_valid),
+      .ar_ready_i     (axi_rsp_i.ar_ready),
+      .ar_id_o        (ar_id),
+      .ar_addr_o      (ar_addr),
+      .ar_len_o       (ar_len),
+      .r_ready_o      (r_ready),
+      .r_valid_i      (axi_rsp_i.r_valid),
+      .r_id_i         (axi_rsp_i.r.id),
+      .r_data_i       (axi_rsp_i.r.data),
+      .r_resp_i       (axi_rsp_i.r.resp),
+      .r_last_i       (axi_rsp_i.r.last),
+      .row_pend_o     (row_pend),
+      .row_fill_o     (row_fill),
+      .row_err_o      (row_err),
+      .deliver_valid_o(deliver_valid),
+      .deliver_row_o  (deliver_row),
+      .deliver_err_o  (deliver_err),
+      .rd_en_i        (buf_rd_en),
+      .rd_row_i       (buf_rd_row),
+      .rd_data_o      (buf_rd_data),
+      .flush_i        (flush_i),
+      .epoch_i        (epoch),
+      .event_o        (ras_event_o[2]),
+      .quarantined_o  (rd_quarantined),
+      .idle_o         (rd_idle)
   );
 
   ncv_mem_readout u_readout (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .hdr_valid_i   (ld_hdr_valid),
-      .hdr_ready_o   (ld_hdr_ready),
-      .hdr_i         (lsu_req_i.insn),
-      .req_valid_i   (ld_req_take),
-      .req_i         (lsu_req_i.req),
-      .req_hold_o    (gather_hold),
-      .alloc_valid_i (row_alloc_valid_i),
-      .alloc_count_i (row_alloc_count_i),
-      .lsu_rsp_o     (lsu_rsp_o),
-      .row_pend_i    (row_pend),
-      .row_fill_i    (row_fill),
-      .row_err_i     (row_err),
-      .buf_rd_en_o   (buf_rd_en),
-      .buf_rd_row_o  (buf_rd_row),
-      .buf_rd_data_i (buf_rd_data),
-      .rd_valid_o    (rd_valid_o),
-      .rd_req_o      (rd_req_o),
-      .rd_gnt_i      (rd_gnt_i),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_i      (rd_rsp_i),
-      .wr_valid_o    (wr_valid_o),
-      .wr_ready_i    (wr_ready_i),
-      .wr_o          (wr_o),
-      .status_valid_o(load_status_valid_o),
-      .status_o      (load_status_o),
-      .flush_i       (flush_i),
-      .event_o       (ras_event_o[0])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hdr_valid_i    (ld_hdr_valid),
+      .hdr_ready_o    (ld_hdr_ready),
+      .hdr_i          (lsu_req_i.insn),
+      .req_valid_i    (ld_req_take),
+      .req_i          (lsu_req_i.req),
+      .req_hold_o     (gather_hold),
+      .alloc_valid_i  (row_alloc_valid_i),
+      .alloc_count_i  (row_alloc_count_i),
+      .lsu_rsp_o      (lsu_rsp_o),
+      .row_pend_i     (row_pend),
+      .row_fill_i     (row_fill),
+      .row_err_i      (row_err),
+      .deliver_valid_i(deliver_valid),
+      .deliver_row_i  (deliver_row),
+      .deliver_err_i  (deliver_err),
+      .buf_rd_en_o    (buf_rd_en),
+      .buf_rd_row_o   (buf_rd_row),
+      .buf_rd_data_i  (buf_rd_data),
+      .stored0_i      (stored0_i),
+      .stored1_i      (stored1_i),
+      .rd_valid_o     (rd_valid_o),
+      .rd_req_o       (rd_req_o),
+      .rd_gnt_i       (rd_gnt_i),
+      .rd_rsp_valid_i (rd_rsp_valid_i),
+      .rd_rsp_i       (rd_rsp_i),
+      .wr_valid_o     (wr_valid_o),
+      .wr_ready_i     (wr_ready_i),
+      .wr_o           (wr_o),
+      .status_valid_o (load_status_valid_o),
+      .status_o       (load_status_o),
+      .flush_i        (flush_i),
+      .event_o        (ras_event_o[0])
   );
 
   // --------------------------------------------------------------------------
@@ -395,8 +408,16 @@ module ncv_mem
 
   a_hold_needs_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ld_req && ld_req_ar && load_hold |-> range_live && range_live_q)
+      ld_req && ld_req_ar |=> !load_hold || $past(
+      range_live && range_live_q
+  ))
   else $error("load held by a store range that the live flag missed");
+
+  a_load_in_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ld_req && ld_req_ar |->
+      3'(lsu_req_i.req.paddr[6:5]) + 3'(lsu_req_i.req.beats_m1) < 3'd4)
+  else $error("load burst crosses a 128-byte boundary");
 
   a_ar_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> 32'(ar_id) < NumReadIds)

@@ -28,6 +28,10 @@ module ncv_mem_ldold
     input  logic    [         1:0] reg_shift_i,
     input  preg_t   [MaxGroup-1:0] vd_old_preg_i,
 
+    // Beats written, one cycle after their broadcast
+    input logic [NumPhysRegs-1:0] stored0_i,
+    input logic [NumPhysRegs-1:0] stored1_i,
+
     // VRF read port
     output logic        rd_valid_o,
     output vrf_rd_req_t rd_req_o,
@@ -49,22 +53,32 @@ module ncv_mem_ldold
     rob_id_t rob_id;
   } rd_tag_t;
 
-  rel_t                           old_rel_q;
-  logic      [      BeatIdxW-1:0] old_k_q;
-  logic      [      BeatIdxW-1:0] old_ek_q;
-  logic      [               2:0] old_field_q;
-  logic                           old_field_last;
-  rd_tag_t   [VrfReadLatency-1:0] old_pipe_q;
-  old_beat_t [      OldDepth-1:0] old_q;
-  logic      [       OldPtrW-1:0] old_rd_q;
-  logic      [         OldPtrW:0] old_count_q;
-  logic      [         OldPtrW:0] old_count_d;
-  logic      [         OldPtrW:0] old_inflight;
-  logic                           old_active;
-  logic                           old_last;
-  logic                           old_fire;
-  logic                           old_skip;
-  logic                           old_push;
+  typedef struct packed {
+    logic        valid;
+    rob_id_t     rob_id;
+    vrf_rd_req_t req;
+  } rd_slot_t;
+
+  rel_t                             old_rel_q;
+  logic        [      BeatIdxW-1:0] old_k_q;
+  logic        [      BeatIdxW-1:0] old_ek_q;
+  logic        [               2:0] old_field_q;
+  logic                             old_field_last;
+  rd_tag_t     [VrfReadLatency-1:0] old_pipe_q;
+  old_beat_t   [      OldDepth-1:0] old_q;
+  logic        [       OldPtrW-1:0] old_rd_q;
+  logic        [         OldPtrW:0] old_count_q;
+  logic        [         OldPtrW:0] old_count_d;
+  logic        [         OldPtrW:0] old_inflight;
+  logic                             old_active;
+  logic                             old_last;
+  logic                             old_written;
+  logic                             old_take;
+  logic                             old_fire;
+  logic                             old_skip;
+  logic                             old_push;
+  vrf_rd_req_t                      old_req;
+  rd_slot_t                         slot_q;
 
   assign rel_o      = old_rel_q;
   assign old_active = old_rel_q < count_i && !flush_hits(flush_i, rob_id_i);
@@ -78,14 +92,35 @@ module ncv_mem_ldold
     end
   end
 
-  assign rd_valid_o    = old_active && vd_read_i
-                         && (old_count_q + old_inflight < (OldPtrW + 1)'(OldDepth));
   // Beats go in the read-out order, field by field within each beat of
   // a segment load
   assign old_field_last = old_field_q == nf_i;
-  assign rd_req_o.preg = vd_old_preg_i[3'(old_field_q<<reg_shift_i)+3'(old_ek_q[BeatIdxW-1:1])];
-  assign rd_req_o.beat = old_ek_q[0];
-  assign old_fire = rd_valid_o && rd_gnt_i;
+  assign old_req.preg   = vd_old_preg_i[3'(old_field_q<<reg_shift_i)+3'(old_ek_q[BeatIdxW-1:1])];
+  assign old_req.beat   = old_ek_q[0];
+
+  // Loads leave the issue queue before their old destination is written,
+  // so each old beat waits here until the scoreboard has it stored. The
+  // producer is older than the load and never waits on the table behind it.
+  assign old_written    = old_req.beat ? stored1_i[old_req.preg] : stored0_i[old_req.preg];
+
+  // Request slot
+  // The slot holds the next read so that the VRF request comes from a
+  // register. The queue room is tested as the slot fires, which keeps one
+  // beat per cycle with four queue entries.
+  assign rd_valid_o     = slot_q.valid && (old_count_q + old_inflight < (OldPtrW + 1)'(OldDepth));
+  assign rd_req_o       = slot_q.req;
+  assign old_fire       = rd_valid_o && rd_gnt_i;
+  assign old_take       = old_active && vd_read_i && old_written && (!slot_q.valid || old_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else if (old_take) begin
+      slot_q <= '{valid: 1'b1, rob_id: rob_id_i, req: old_req};
+    end else if (old_fire || flush_hits(flush_i, slot_q.rob_id)) begin
+      slot_q.valid <= 1'b0;
+    end
+  end
 
   // Reader position, relative to the table head. A load without an old
   // destination can leave the table before the reader has stepped over it.
@@ -109,14 +144,14 @@ module ncv_mem_ldold
         old_k_q     <= '0;
         old_ek_q    <= '0;
         old_field_q <= '0;
-      end else if (old_skip || (old_fire && old_last)) begin
+      end else if (old_skip || (old_take && old_last)) begin
         old_rel_q   <= old_rel_q + rel_t'(1) - rel_step;
         old_k_q     <= '0;
         old_ek_q    <= '0;
         old_field_q <= '0;
       end else begin
         old_rel_q <= old_rel_q - rel_step;
-        if (old_fire) begin
+        if (old_take) begin
           old_k_q     <= old_k_q + BeatIdxW'(1);
           old_ek_q    <= old_ek_q + BeatIdxW'(old_field_last);
           old_field_q <= old_field_last ? 3'd0 : old_field_q + 3'd1;
@@ -132,7 +167,10 @@ module ncv_mem_ldold
     if (!rst_ni) begin
       old_pipe_q <= '0;
     end else begin
-      old_pipe_q[0] <= '{valid: old_fire && !flush_hits(flush_i, rob_id_i), rob_id: rob_id_i};
+      old_pipe_q[0] <= '{
+          valid: old_fire && !flush_hits(flush_i, slot_q.rob_id),
+          rob_id: slot_q.rob_id
+      };
       for (int i = 1; i < VrfReadLatency; i++) begin
         old_pipe_q[i] <= '{
             valid: old_pipe_q[i-1].valid && !flush_hits(flush_i, old_pipe_q[i-1].rob_id),
@@ -200,6 +238,11 @@ module ncv_mem_ldold
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       old_pipe_q[VrfReadLatency-1].valid |-> rd_rsp_valid_i)
   else $error("VRF response missing");
+
+  a_old_read_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o |-> (rd_req_o.beat ? stored1_i[rd_req_o.preg] : stored0_i[rd_req_o.preg]))
+  else $error("old destination beat read before it was written");
 
   a_pop_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> ready_o)

@@ -47,43 +47,71 @@ module ncv_mem_ldtable
     /* verilator lint_on UNUSEDSIGNAL */
     output ld_info_t  old_info_o,
 
-    // Oldest flushed load, relative to the head, and the rows of the loads
-    // older than it
-    output ld_count_t            flush_rel_o,
-    output logic                 load_flush_o,
-    output logic                 head_flush_o,
-    output logic      [LdRowW:0] kept_rows_o
+    // Oldest flushed load, relative to the head
+    output ld_count_t flush_rel_o,
+    output logic      load_flush_o,
+    output logic      head_flush_o,
+
+    // Rows taken so far, and before the oldest flushed load, modulo twice
+    // the ring
+    output logic [LdRowW:0] alloc_total_o,
+    output logic [LdRowW:0] flush_total_o
 );
 
   typedef logic [LdSlotW-1:0] slot_t;
+  typedef logic [LdSlots-1:0] slot_vec_t;
   typedef logic [MaskSlotW:0] mask_ptr_t;
+  typedef logic [LdRowW:0] row_total_t;
+
+  function automatic slot_vec_t slot_bit(slot_t slot);
+    return slot_vec_t'(1) << slot;
+  endfunction
+
+  function automatic slot_vec_t rotate_up(slot_vec_t vec);
+    return {vec[LdSlots-2:0], vec[LdSlots-1]};
+  endfunction
+
+  function automatic slot_t slot_index(slot_vec_t vec);
+    slot_t index;
+    index = '0;
+    for (int s = 0; s < LdSlots; s++) begin
+      index |= vec[s] ? slot_t'(s) : '0;
+    end
+    return index;
+  endfunction
 
   // ==========================================================================
   // Entries
   // ==========================================================================
 
-  ld_info_t  [LdSlots-1:0] info_q;
-  logic      [   Vlen-1:0] mask_q        [MaskSlots];
-  mask_ptr_t               mask_head_q;
-  mask_ptr_t               mask_tail_q;
-  logic                    mask_room;
-  logic                    hdr_take;
-  logic      [LdSlots-1:0] last_seen_q;
-  logic      [        6:0] rows_q        [  LdSlots];
-  ld_fault_t [LdSlots-1:0] chan_fault_q;
-  slot_t                   head_q;
-  ld_count_t               count_q;
-  ld_count_t               count_d;
-  slot_t                   cur_slot;
-  slot_t                   new_slot;
-  logic                    gather_bank_q;
+  ld_info_t   [LdSlots-1:0] info_q;
+  logic       [   Vlen-1:0] mask_q        [MaskSlots];
+  row_total_t [LdSlots-1:0] start_q;
+  logic       [LdSlots-1:0] valid_q;
+  mask_ptr_t                mask_head_q;
+  mask_ptr_t                mask_tail_q;
+  logic                     mask_room;
+  logic                     hdr_take;
+  logic       [LdSlots-1:0] last_seen_q;
+  logic       [        6:0] rows_q        [  LdSlots];
+  ld_fault_t  [LdSlots-1:0] chan_fault_q;
+  slot_t                    head_q;
+  slot_vec_t                head_bit_q;
+  slot_t                    tail_q;
+  ld_count_t                count_q;
+  ld_count_t                count_d;
+  slot_t                    cur_slot;
+  slot_t                    new_slot;
+  logic                     gather_bank_q;
+  row_total_t               alloc_total_q;
+  ld_info_t                 hdr_info;
 
   // A masked load also needs a mask slot
   assign mask_room   = mask_tail_q - mask_head_q != mask_ptr_t'(MaskSlots);
   assign hdr_ready_o = count_q != ld_count_t'(LdSlots) && (!hdr_i.masked || mask_room);
   assign hdr_take    = hdr_valid_i && hdr_ready_o;
-  assign cur_slot    = head_q + slot_t'(count_q) - slot_t'(1);
-  assign new_slot    = head_q + slot_t'(count_q);
+  assign cur_slot    = tail_q - slot_t'(1);
+  assign new_slot    = tail_q;
 
   // Rows taken per load, modulo 128. A load's first rows can be taken in
   // the cycle its header is accepted.
@@ -93,38 +121,89 @@ module ncv_mem_ldtable
 
   always_ff @(posedge clk_i) begin
     if (hdr_take) begin
-      rows_q[new_slot] <= '0;
+      rows_q[new_slot]  <= '0;
+      start_q[new_slot] <= alloc_total_q;
     end
     if (alloc_valid_i) begin
       rows_q[alloc_slot] <= (hdr_take ? 7'd0 : rows_q[alloc_slot]) + 7'(alloc_count_i);
     end
   end
 
-  // Oldest flushed slot. Flushes hit a suffix in program order.
-  ld_count_t flush_rel;
+  // ==========================================================================
+  // Flush
+  // ==========================================================================
+
+  // Flushes hit a suffix in program order, so the oldest flushed load is
+  // the hit entry whose older neighbour is not hit, or the head.
+  slot_vec_t  flush_hit;
+  slot_vec_t  flush_first;
+  slot_t      flush_slot;
+  ld_count_t  flush_rel;
+  logic       load_flush;
+  mask_ptr_t  flush_mask_ptr;
+  logic       flush_bank;
+  row_total_t flush_total;
 
   always_comb begin
-    flush_rel = count_q;
-    for (int i = LdSlots - 1; i >= 0; i--) begin
-      if (ld_count_t'(i) < count_q && flush_hits(flush_i, info_q[head_q+slot_t'(i)].rob_id)) begin
-        flush_rel = ld_count_t'(i);
-      end
+    for (int s = 0; s < LdSlots; s++) begin
+      flush_hit[s] = valid_q[s] && flush_hits(flush_i, info_q[s].rob_id);
+    end
+    flush_first    = flush_hit & (head_bit_q | ~rotate_up(flush_hit));
+    load_flush     = |flush_hit;
+    flush_slot     = slot_index(flush_first);
+    flush_rel      = load_flush ? ld_count_t'(flush_slot - head_q) : count_q;
+
+    flush_mask_ptr = '0;
+    flush_bank     = 1'b0;
+    flush_total    = '0;
+    for (int s = 0; s < LdSlots; s++) begin
+      flush_mask_ptr |= flush_first[s] ? info_q[s].mask_ptr : '0;
+      flush_bank |= flush_first[s] && info_q[s].gather_bank;
+      flush_total |= flush_first[s] ? start_q[s] : '0;
     end
   end
 
-  logic load_flush;
+  // ==========================================================================
+  // Pointers
+  // ==========================================================================
 
-  assign load_flush = flush_rel != count_q;
+  always_comb begin
+    count_d = count_q - ld_count_t'(head_pop_i);
+    if (hdr_take) begin
+      count_d = count_d + ld_count_t'(1);
+    end
+    if (load_flush) begin
+      count_d = flush_rel - ld_count_t'(head_pop_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q       <= '0;
-      count_q      <= '0;
-      last_seen_q  <= '0;
-      chan_fault_q <= '0;
+      head_q        <= '0;
+      head_bit_q    <= slot_vec_t'(1);
+      tail_q        <= '0;
+      count_q       <= '0;
+      valid_q       <= '0;
+      last_seen_q   <= '0;
+      chan_fault_q  <= '0;
+      alloc_total_q <= '0;
     end else begin
       head_q  <= head_q + slot_t'(head_pop_i);
       count_q <= count_d;
+      if (head_pop_i) begin
+        head_bit_q <= rotate_up(head_bit_q);
+      end
+      if (load_flush) begin
+        tail_q        <= flush_slot;
+        valid_q       <= valid_q & ~flush_hit & ~(head_pop_i ? head_bit_q : '0);
+        alloc_total_q <= flush_total;
+      end else begin
+        tail_q <= tail_q + slot_t'(hdr_take);
+        valid_q <= (valid_q & ~(head_pop_i ? head_bit_q : '0)) | (hdr_take ? slot_bit(
+            new_slot
+        ) : '0);
+        alloc_total_q <= alloc_total_q + (alloc_valid_i ? row_total_t'(alloc_count_i) : '0);
+      end
       if (hdr_take) begin
         last_seen_q[new_slot]  <= 1'b0;
         chan_fault_q[new_slot] <= '0;
@@ -145,15 +224,9 @@ module ncv_mem_ldtable
     end
   end
 
-  always_comb begin
-    count_d = count_q - ld_count_t'(head_pop_i);
-    if (hdr_take) begin
-      count_d = count_d + ld_count_t'(1);
-    end
-    if (load_flush) begin
-      count_d = flush_rel - ld_count_t'(head_pop_i);
-    end
-  end
+  // ==========================================================================
+  // Headers
+  // ==========================================================================
 
   // Field f of a segment load fills registers f << reg_shift on, with
   // nregs = (nf + 1) << reg_shift
@@ -174,9 +247,7 @@ module ncv_mem_ldtable
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (hdr_take) begin
-      info_q[new_slot] <= '{
+  assign hdr_info = '{
           rob_id: hdr_i.rob_id,
           kind: hdr_i.kind,
           eew: hdr_i.eew,
@@ -204,6 +275,10 @@ module ncv_mem_ldtable
           stride_small: hdr_i.stride_small,
           mask_ptr: mask_tail_q
       };
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_take) begin
+      info_q[new_slot] <= hdr_info;
     end
     if (hdr_take && hdr_i.masked) begin
       mask_q[mask_tail_q[MaskSlotW-1:0]] <= hdr_i.mask;
@@ -217,12 +292,47 @@ module ncv_mem_ldtable
       mask_head_q <= '0;
       mask_tail_q <= '0;
     end else begin
-      mask_head_q <= mask_head_q + mask_ptr_t'(head_pop_i && info_q[head_q].masked);
+      mask_head_q <= mask_head_q + mask_ptr_t'(head_pop_i && head_o.masked);
       if (load_flush) begin
-        mask_tail_q <= info_q[head_q+slot_t'(flush_rel)].mask_ptr;
+        mask_tail_q <= flush_mask_ptr;
       end else if (hdr_take && hdr_i.masked) begin
         mask_tail_q <= mask_tail_q + mask_ptr_t'(1);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Head record
+  // ==========================================================================
+
+  // The head record and mask are kept in registers loaded one cycle ahead,
+  // because a table lookup by the head pointer sits in front of every
+  // read-out path. A header written into the slot that becomes the head
+  // goes straight in.
+  ld_info_t                 next_info;
+  logic                     head_load_hdr;
+  logic     [     Vlen-1:0] next_mask;
+  logic     [MaskSlotW-1:0] next_mask_slot;
+  ld_info_t                 head_info_q;
+  logic     [     Vlen-1:0] head_mask_q;
+
+  always_comb begin
+    next_info = '0;
+    for (int s = 0; s < LdSlots; s++) begin
+      next_info = ld_info_t'(next_info | (head_bit_q[(s+LdSlots-1)%LdSlots] ? info_q[s] : '0));
+    end
+    head_load_hdr  = hdr_take && count_q == ld_count_t'(head_pop_i);
+    next_mask_slot = mask_head_q[MaskSlotW-1:0] + MaskSlotW'(head_info_q.masked);
+    next_mask      = next_info.masked ? mask_q[next_mask_slot] : '1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load_hdr) begin
+      head_info_q <= hdr_info;
+      head_mask_q <= hdr_i.masked ? hdr_i.mask : '1;
+    end else if (head_pop_i) begin
+      head_info_q <= next_info;
+      head_mask_q <= next_mask;
     end
   end
 
@@ -234,67 +344,122 @@ module ncv_mem_ldtable
   // of a gather wait on the channel only while the gather two ahead of it
   // is still in the load table. A bank is cleared when its gather leaves or
   // is flushed.
-  logic       older_same_bank;
+  slot_vec_t slot_indexed;
+  slot_vec_t slot_bank;
   logic [1:0] kept_bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gather_bank_q <= 1'b0;
     end else if (load_flush) begin
-      gather_bank_q <= info_q[head_q+slot_t'(flush_rel)].gather_bank;
+      gather_bank_q <= flush_bank;
     end else if (hdr_take && hdr_i.mop inside {MopIdxUnord, MopIdxOrd}) begin
       gather_bank_q <= !gather_bank_q;
     end
   end
 
   always_comb begin
-    older_same_bank = 1'b0;
-    kept_bank       = '0;
-    for (int i = 0; i < LdSlots; i++) begin
-      if (ld_count_t'(i + 1) < count_q && info_q[head_q+slot_t'(i)].indexed
-          && info_q[head_q+slot_t'(i)].gather_bank == info_q[cur_slot].gather_bank) begin
-        older_same_bank = 1'b1;
-      end
-      if (ld_count_t'(i) < flush_rel && info_q[head_q+slot_t'(i)].indexed) begin
-        kept_bank[info_q[head_q+slot_t'(i)].gather_bank] = 1'b1;
-      end
+    for (int s = 0; s < LdSlots; s++) begin
+      slot_indexed[s] = info_q[s].indexed;
+      slot_bank[s]    = info_q[s].gather_bank;
+    end
+    kept_bank[0] = |(valid_q & ~flush_hit & slot_indexed & ~slot_bank);
+    kept_bank[1] = |(valid_q & ~flush_hit & slot_indexed & slot_bank);
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : gen_clear
+    assign record_clear_o[b] = (head_pop_i && head_info_q.indexed
+                                && head_info_q.gather_bank == 1'(b))
+                               || (load_flush && !kept_bank[b]);
+  end
+
+  // The youngest load and the hold on its requests are registered from
+  // the table as it will be in the next cycle. A load that leaves the head
+  // still counts for one more cycle, which only delays a release.
+  slot_vec_t cur_next;
+  slot_vec_t valid_next;
+  logic      cur_indexed_d;
+  logic      cur_bank_d;
+  logic      cur_indexed_q;
+  logic      cur_bank_q;
+  logic      req_hold_d;
+  logic      req_hold_q;
+  slot_vec_t flush_cur;
+
+  always_comb begin
+    flush_cur     = {flush_first[0], flush_first[LdSlots-1:1]};
+
+    cur_indexed_d = cur_indexed_q;
+    cur_bank_d    = cur_bank_q;
+    cur_next      = slot_bit(cur_slot);
+    valid_next    = valid_q;
+    if (load_flush) begin
+      cur_indexed_d = |(flush_cur & slot_indexed);
+      cur_bank_d    = |(flush_cur & slot_bank);
+      cur_next      = flush_cur;
+      valid_next    = valid_q & ~flush_hit;
+    end else if (hdr_take) begin
+      cur_indexed_d = hdr_info.indexed;
+      cur_bank_d    = hdr_info.gather_bank;
+      cur_next      = slot_bit(new_slot);
+    end
+
+    req_hold_d = cur_indexed_d
+                 && |(valid_next & ~cur_next & slot_indexed
+                      & (cur_bank_d ? slot_bank : ~slot_bank));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_indexed_q <= 1'b0;
+      cur_bank_q    <= 1'b0;
+      req_hold_q    <= 1'b0;
+    end else begin
+      cur_indexed_q <= cur_indexed_d;
+      cur_bank_q    <= cur_bank_d;
+      req_hold_q    <= req_hold_d;
     end
   end
 
-  assign req_hold_o = count_q != '0 && info_q[cur_slot].indexed && older_same_bank;
-
-  for (genvar b = 0; b < 2; b++) begin : gen_clear
-    assign record_clear_o[b] = (head_pop_i && info_q[head_q].indexed
-                                && info_q[head_q].gather_bank == 1'(b))
-                               || (load_flush && !kept_bank[b]);
-  end
+  assign req_hold_o = req_hold_q;
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  // Rows of the loads older than the oldest flushed one
+  // The reader's load is picked by a decoded slot
+  slot_vec_t old_bit;
+  ld_info_t  old_info;
+
   always_comb begin
-    kept_rows_o = '0;
-    for (int i = 0; i < LdSlots; i++) begin
-      if (ld_count_t'(i) < flush_rel) begin
-        kept_rows_o = kept_rows_o + (LdRowW + 1)'(rows_q[head_q+slot_t'(i)]);
-      end
+    old_bit  = slot_bit(head_q + slot_t'(old_rel_i));
+    old_info = '0;
+    for (int s = 0; s < LdSlots; s++) begin
+      old_info = ld_info_t'(old_info | (old_bit[s] ? info_q[s] : '0));
     end
   end
 
-  assign count_o = count_q;
-  assign head_o = info_q[head_q];
-  assign head_mask_o = info_q[head_q].masked ? mask_q[info_q[head_q].mask_ptr[MaskSlotW-1:0]] : '1;
-  assign head_last_seen_o = last_seen_q[head_q];
-  assign head_rows_o = rows_q[head_q];
-  assign head_fault_o = chan_fault_q[head_q];
-  assign cur_indexed_o = info_q[cur_slot].indexed;
-  assign cur_bank_o = info_q[cur_slot].gather_bank;
-  assign old_info_o = info_q[head_q+slot_t'(old_rel_i)];
-  assign flush_rel_o = flush_rel;
-  assign load_flush_o = load_flush;
-  assign head_flush_o = load_flush && flush_rel == '0;
+  always_comb begin
+    head_last_seen_o = |(head_bit_q & last_seen_q);
+    head_rows_o      = '0;
+    head_fault_o     = '0;
+    for (int s = 0; s < LdSlots; s++) begin
+      head_rows_o  = head_rows_o | (head_bit_q[s] ? rows_q[s] : '0);
+      head_fault_o = ld_fault_t'(head_fault_o | (head_bit_q[s] ? chan_fault_q[s] : '0));
+    end
+  end
+
+  assign count_o       = count_q;
+  assign head_o        = head_info_q;
+  assign head_mask_o   = head_mask_q;
+  assign cur_indexed_o = cur_indexed_q;
+  assign cur_bank_o    = cur_bank_q;
+  assign old_info_o    = old_info;
+  assign flush_rel_o   = flush_rel;
+  assign load_flush_o  = load_flush;
+  assign head_flush_o  = load_flush && flush_rel == '0;
+  assign alloc_total_o = alloc_total_q;
+  assign flush_total_o = flush_total;
 
   // ==========================================================================
   // Assertions

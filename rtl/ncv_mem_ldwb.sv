@@ -56,10 +56,10 @@ module ncv_mem_ldwb
     end
   end
 
+  // The beat is taken every cycle and used only when valid, so the late
+  // select of the read-out never reaches the wide stage register
   always_ff @(posedge clk_i) begin
-    if (go_i) begin
-      s1_q <= beat_i;
-    end
+    s1_q <= beat_i;
   end
 
   assign room_o = (out_count - (OutDepth + 1)'(out_pop) + (OutDepth + 1)'(s1_valid_q))

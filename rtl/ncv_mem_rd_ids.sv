@@ -6,11 +6,10 @@
 module ncv_mem_rd_ids
   import ncv_pkg::*;
 #(
-    parameter  int unsigned NumIds   = NumReadIds,
-    parameter  int unsigned RowW     = 6,
-    parameter  int unsigned BeatCntW = 2,
-    localparam int unsigned IdW      = $clog2(NumIds),
-    localparam int unsigned CountW   = $clog2(NumIds + 1)
+    parameter  int unsigned NumIds = NumReadIds,
+    parameter  int unsigned RowW   = 6,
+    localparam int unsigned IdW    = $clog2(NumIds),
+    localparam int unsigned CountW = $clog2(NumIds + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -54,24 +53,24 @@ module ncv_mem_rd_ids
   // Per-ID state
   // --------------------------------------------------------------------------
 
-  logic    [NumIds-1:0]               busy_q;
-  logic    [NumIds-1:0]               busy_d;
-  logic    [NumIds-1:0]               drain_q;
-  logic    [NumIds-1:0]               drain_d;
-  logic    [NumIds-1:0]               quar_q;
-  logic    [NumIds-1:0]               quar_d;
-  logic    [NumIds-1:0][    RowW-1:0] row_q;
-  logic    [NumIds-1:0][    RowW-1:0] row_d;
-  logic    [NumIds-1:0][BeatCntW-1:0] beat_q;
-  logic    [NumIds-1:0][BeatCntW-1:0] beat_d;
-  rob_id_t [NumIds-1:0]               rob_id_q;
-  rob_id_t [NumIds-1:0]               rob_id_d;
-  logic    [NumIds-1:0][         1:0] age_q;
-  logic    [NumIds-1:0][         1:0] age_d;
+  logic    [NumIds-1:0]           busy_q;
+  logic    [NumIds-1:0]           busy_d;
+  logic    [NumIds-1:0]           drain_q;
+  logic    [NumIds-1:0]           drain_d;
+  logic    [NumIds-1:0]           quar_q;
+  logic    [NumIds-1:0]           quar_d;
+  logic    [NumIds-1:0][RowW-1:0] row_q;
+  logic    [NumIds-1:0][RowW-1:0] row_d;
+  logic    [NumIds-1:0][RowW-1:0] next_q;
+  logic    [NumIds-1:0][RowW-1:0] next_d;
+  rob_id_t [NumIds-1:0]           rob_id_q;
+  rob_id_t [NumIds-1:0]           rob_id_d;
+  logic    [NumIds-1:0][     1:0] age_q;
+  logic    [NumIds-1:0][     1:0] age_d;
 
-  logic    [NumIds-1:0]               free;
-  logic    [NumIds-1:0]               killed;
-  logic    [NumIds-1:0]               expired;
+  logic    [NumIds-1:0]           free;
+  logic    [NumIds-1:0]           killed;
+  logic    [NumIds-1:0]           expired;
 
   // --------------------------------------------------------------------------
   // Free ID selection
@@ -139,7 +138,7 @@ module ncv_mem_rd_ids
     r_busy          = r_valid_i && busy_q[r_id_i];
     r_live          = r_busy && !killed[r_id_i];
     deliver_valid_o = r_live;
-    deliver_row_o   = row_q[r_id_i] + RowW'(beat_q[r_id_i]);
+    deliver_row_o   = next_q[r_id_i];
     late_o          = r_valid_i && r_last_i && quar_q[r_id_i];
     unexpected_o    = r_valid_i && free[r_id_i];
     drop_id_o       = r_id_i;
@@ -154,7 +153,7 @@ module ncv_mem_rd_ids
     drain_d  = drain_q;
     quar_d   = quar_q;
     row_d    = row_q;
-    beat_d   = beat_q;
+    next_d   = next_q;
     rob_id_d = rob_id_q;
     age_d    = age_q;
 
@@ -172,7 +171,7 @@ module ncv_mem_rd_ids
 
     if (r_valid_i) begin
       if (busy_q[r_id_i]) begin
-        beat_d[r_id_i] = beat_q[r_id_i] + BeatCntW'(1);
+        next_d[r_id_i] = next_q[r_id_i] + RowW'(1);
       end
       if (r_last_i) begin
         busy_d[r_id_i]  = 1'b0;
@@ -192,7 +191,7 @@ module ncv_mem_rd_ids
     if (alloc_valid_i && alloc_ready_o) begin
       busy_d[alloc_id_o]   = 1'b1;
       row_d[alloc_id_o]    = alloc_row_i;
-      beat_d[alloc_id_o]   = '0;
+      next_d[alloc_id_o]   = alloc_row_i;
       rob_id_d[alloc_id_o] = alloc_rob_id_i;
       age_d[alloc_id_o]    = '0;
     end
@@ -207,14 +206,14 @@ module ncv_mem_rd_ids
       busy_q   <= '0;
       drain_q  <= '0;
       row_q    <= '0;
-      beat_q   <= '0;
+      next_q   <= '0;
       rob_id_q <= '0;
       age_q    <= '0;
     end else begin
       busy_q   <= busy_d;
       drain_q  <= drain_d;
       row_q    <= row_d;
-      beat_q   <= beat_d;
+      next_q   <= next_d;
       rob_id_q <= rob_id_d;
       age_q    <= age_d;
     end

@@ -37,10 +37,13 @@ module ncv_mem_rdeng
     input  logic [         1:0] r_resp_i,
     input  logic                r_last_i,
 
-    // Row state
+    // Row state, and the row an R beat fills in this cycle
     output logic [LdRows-1:0] row_pend_o,
     output logic [LdRows-1:0] row_fill_o,
     output logic [LdRows-1:0] row_err_o,
+    output logic              deliver_valid_o,
+    output logic [LdRowW-1:0] deliver_row_o,
+    output logic              deliver_err_o,
 
     // Load buffer read, both banks
     input  logic                        rd_en_i,
@@ -85,9 +88,8 @@ module ncv_mem_rdeng
   assign r_fire    = r_valid_i;
 
   ncv_mem_rd_ids #(
-      .NumIds  (NumReadIds),
-      .RowW    (LdRowW),
-      .BeatCntW(2)
+      .NumIds(NumReadIds),
+      .RowW  (LdRowW)
   ) u_ids (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -226,22 +228,16 @@ module ncv_mem_rdeng
     end
   end
 
-  // The row an R beat delivers reads as filled in its own cycle, so the
-  // read-out can select it at once and the load loop keeps its budget. The
-  // buffer read returns that beat through the write-through below. This puts
-  // the R channel ID lookup in front of the read-out select.
-  logic [LdRows-1:0] deliver_rows;
-
-  always_comb begin
-    deliver_rows = '0;
-    if (deliver_valid) begin
-      deliver_rows[deliver_row] = 1'b1;
-    end
-  end
-
-  assign row_pend_o = pend_q;
-  assign row_fill_o = fill_q | deliver_rows;
-  assign row_err_o  = err_q | (r_error ? deliver_rows : '0);
+  // The row state goes out registered. The row of an R beat is also sent
+  // in its own cycle, so the read-out can compare it with the row it waits
+  // for and select it at once, which keeps the load loop budget. The buffer
+  // read returns that beat through the write-through below.
+  assign row_pend_o      = pend_q;
+  assign row_fill_o      = fill_q;
+  assign row_err_o       = err_q;
+  assign deliver_valid_o = deliver_valid;
+  assign deliver_row_o   = deliver_row;
+  assign deliver_err_o   = r_error;
 
   // --------------------------------------------------------------------------
   // Load buffer

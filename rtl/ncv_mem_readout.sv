@@ -27,11 +27,18 @@ module ncv_mem_readout
     input logic [LdRows-1:0] row_pend_i,
     input logic [LdRows-1:0] row_fill_i,
     input logic [LdRows-1:0] row_err_i,
+    input logic              deliver_valid_i,
+    input logic [LdRowW-1:0] deliver_row_i,
+    input logic              deliver_err_i,
 
     // Load buffer read
     output logic                        buf_rd_en_o,
     output logic [LdRowW-1:0]           buf_rd_row_o,
     input  logic [       1:0][BufW-1:0] buf_rd_data_i,
+
+    // Old destination beats written
+    input logic [NumPhysRegs-1:0] stored0_i,
+    input logic [NumPhysRegs-1:0] stored1_i,
 
     // VRF
     output logic        rd_valid_o,
@@ -72,7 +79,8 @@ module ncv_mem_readout
   ld_count_t               flush_rel;
   logic                    load_flush;
   logic                    head_flush;
-  logic      [RowCntW-1:0] kept_rows;
+  logic      [RowCntW-1:0] alloc_total;
+  logic      [RowCntW-1:0] flush_total;
   logic                    head_pop;
 
   // The reader uses a few fields of its load
@@ -108,7 +116,8 @@ module ncv_mem_readout
       .flush_rel_o     (flush_rel),
       .load_flush_o    (load_flush),
       .head_flush_o    (head_flush),
-      .kept_rows_o     (kept_rows)
+      .alloc_total_o   (alloc_total),
+      .flush_total_o   (flush_total)
   );
 
   // ==========================================================================
@@ -134,6 +143,8 @@ module ncv_mem_readout
       .nf_i          (old_info.nf),
       .reg_shift_i   (old_info.reg_shift),
       .vd_old_preg_i (old_info.vd_old_preg),
+      .stored0_i     (stored0_i),
+      .stored1_i     (stored1_i),
       .rd_valid_o    (rd_valid_o),
       .rd_req_o      (rd_req_o),
       .rd_gnt_i      (rd_gnt_i),
@@ -164,8 +175,13 @@ module ncv_mem_readout
   logic                       need1;
   logic        [  LdRowW-1:0] row0;
   logic        [  LdRowW-1:0] row1;
+  logic                       taken0;
+  logic                       taken1;
+  logic                       hit0;
+  logic                       hit1;
   logic                       ready0;
   logic                       ready1;
+  logic                       go_base;
   logic                       out_room;
   logic                       ro_go;
   logic                       beat_ready;
@@ -193,17 +209,33 @@ module ncv_mem_readout
     need1  = in1 && !walked && info.base_offset != '0;
     row0   = info.first_row + LdRowW'(rel0);
     row1   = row0 + LdRowW'(1);
-    ready0 = row_fill_i[row0] || (head_last_seen && !row_pend_i[row0]);
-    ready1 = row_fill_i[row1] || (head_last_seen && !row_pend_i[row1]);
+    taken0 = rel0 < $signed({1'b0, head_rows});
+    taken1 = rel1 < $signed({1'b0, head_rows});
+    hit0   = deliver_valid_i && !deliver_err_i && deliver_row_i == row0;
+    hit1   = deliver_valid_i && !deliver_err_i && deliver_row_i == row1;
+    ready0 = taken0 && (row_fill_i[row0] || (head_last_seen && !row_pend_i[row0]) || hit0);
+    ready1 = taken1 && (row_fill_i[row1] || (head_last_seen && !row_pend_i[row1]) || hit1);
   end
 
+  // A row keeps its state from its last load until the address unit takes
+  // it again, so a row counts as ready only once the head load has taken
+  // it. The address unit can take the rows of a burst some cycles after
+  // the header, and a stale filled row would otherwise be passed and freed
+  // before it is taken.
+
+  // A row filled by an R beat in this cycle is compared with the rows the
+  // read-out waits for, so the R channel reaches only this select. A beat
+  // in error is taken one cycle later from the registered row state, which
+  // keeps the R channel out of the byte selection.
+  //
   // A strided beat waits for its assembly, and its last beat for the last
   // request, after which every row of the load is taken
+  assign go_base = count != '0 && !flush_hits(
+      flush_i, info.rob_id
+  ) && (!info.vd_read || old_ready) && out_room;
   assign beat_ready = walked ? g_ready && (!ro_last || head_last_seen)
                                    : (!need0 || ready0) && (!need1 || ready1);
-  assign ro_go = count != '0 && !flush_hits(
-      flush_i, info.rob_id
-  ) && beat_ready && (!info.vd_read || old_ready) && out_room;
+  assign ro_go = go_base && beat_ready;
   assign old_pop = ro_go && info.vd_read;
   assign head_pop = ro_go && ro_last;
 
@@ -314,40 +346,29 @@ module ncv_mem_readout
   // Row ring
   // ==========================================================================
 
-  logic [ LdRowW-1:0] row_head_q;
-  logic [RowCntW-1:0] row_used_q;
-  logic [RowCntW-1:0] row_used_d;
-  logic [RowCntW-1:0] row_freed;
+  // Rows taken and rows freed are counted modulo twice the ring, so their
+  // difference is the ring occupancy. The table rewinds the taken count on
+  // a flush, and a flush of the head load also returns the rows it has
+  // freed, which leaves the ring empty.
+  logic [RowCntW-1:0] free_total_q;
+  logic [RowCntW-1:0] free_step;
+  logic [RowCntW-1:0] row_used;
 
-  assign row_freed = ro_go ? RowCntW'(freed_d - ro_freed_q) : '0;
-
-  // On a flush the tail returns to the end of the rows of the surviving
-  // loads, whose rows are all allocated because the address unit works in
-  // program order.
-  always_comb begin
-    row_used_d = row_used_q - row_freed;
-    if (alloc_valid_i) begin
-      row_used_d = row_used_d + RowCntW'(alloc_count_i);
-    end
-    if (head_flush) begin
-      row_used_d = '0;
-    end else if (load_flush) begin
-      row_used_d = kept_rows - RowCntW'(ro_freed_q) - row_freed;
-    end
-  end
+  assign free_step = RowCntW'(freed_d - ro_freed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_head_q <= '0;
-      row_used_q <= '0;
-    end else begin
-      row_head_q <= row_head_q + LdRowW'(row_freed);
-      row_used_q <= row_used_d;
+      free_total_q <= '0;
+    end else if (head_flush) begin
+      free_total_q <= flush_total;
+    end else if (ro_go) begin
+      free_total_q <= free_total_q + free_step;
     end
   end
 
-  assign lsu_rsp_o.rows_free = RowCntW'(LdRows) - row_used_q;
-  assign lsu_rsp_o.row_tail  = row_head_q + LdRowW'(row_used_q);
+  assign row_used            = alloc_total - free_total_q;
+  assign lsu_rsp_o.rows_free = RowCntW'(LdRows) - row_used;
+  assign lsu_rsp_o.row_tail  = alloc_total[LdRowW-1:0];
 
   // ==========================================================================
   // Strided assembly
@@ -358,10 +379,12 @@ module ncv_mem_readout
   logic                    g_rd_en;
   logic       [LdRowW-1:0] g_rd_row;
 
+  // A flush of the head load restarts the assembly in its own cycle, so the
+  // walk does not wait for the flush compare
   ncv_mem_ldgather u_gather (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .active_i       (count != '0 && walked && !flush_hits(flush_i, info.rob_id)),
+      .active_i       (count != '0 && walked),
       .restart_i      (head_flush || head_pop),
       .indexed_i      (info.indexed),
       .unit_i         (info.unit_segment),
@@ -382,7 +405,7 @@ module ncv_mem_readout
       .fault_elem_i   (head_fault.elem),
       .k_i            (ro_ek_q),
       .field_i        (ro_field_q),
-      .take_i         (ro_go && walked),
+      .take_i         (go_base && walked && g_ready && (!ro_last || head_last_seen)),
       .row_pend_i     (row_pend_i),
       .row_fill_i     (row_fill_i),
       .row_err_i      (row_err_i),
@@ -407,9 +430,24 @@ module ncv_mem_readout
 
   // The assembly runs only while a strided load is at the head, when the
   // select reads no rows, so the buffer port and the error port are free.
-  assign buf_rd_en_o  = g_rd_en || (ro_go && (need0 || need1));
+  // The select reads its rows whether or not the beat goes, because the
+  // read data is used only after a beat that went.
+  assign buf_rd_en_o  = g_rd_en || (go_base && !walked && (need0 || need1));
   assign buf_rd_row_o = g_rd_en ? g_rd_row : row0;
-  assign event_o      = wb_event.valid ? wb_event : g_event;
+
+  // Buffer errors are reported one cycle after the decode, because the
+  // decode and the word count fill the cycle
+  ras_event_t event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= wb_event.valid ? wb_event : g_event;
+    end
+  end
+
+  assign event_o = event_q;
 
   // ==========================================================================
   // Merge and write
@@ -428,8 +466,8 @@ module ncv_mem_readout
         preg: info.vd_preg[3'(ro_field_q<<info.reg_shift)+3'(ro_ek_q[BeatIdxW-1:1])],
         base_offset: info.base_offset,
         low_bank: row0[0],
-        fill0: need0 && row_fill_i[row0],
-        fill1: need1 && row_fill_i[row1],
+        fill0: need0 && (row_fill_i[row0] || hit0),
+        fill1: need1 && (row_fill_i[row1] || hit1),
         count0: info.base_offset == '0 || rel0 == 8'sd0 || ro_k_q == '0,
         row0: row0,
         sel_load: sel_load,
@@ -469,7 +507,7 @@ module ncv_mem_readout
   // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_rows_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) row_used_q <= RowCntW'(LdRows))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_used <= RowCntW'(LdRows))
   else $error("load rows over-allocated");
 
   a_old_in_order :

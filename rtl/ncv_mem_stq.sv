@@ -35,7 +35,7 @@ module ncv_mem_stq
     /* verilator lint_on UNUSEDSIGNAL */
     input flush_t  flush_i,
 
-    // Load hold
+    // Load hold, the result registered for the request of the cycle before
     input  logic [BlockW-1:0] load_block_i,
     input  logic [       1:0] load_beats_m1_i,
     output logic              load_hold_o,
@@ -134,9 +134,12 @@ module ncv_mem_stq
   logic      [StSlots-1:0] data_hit_rel;
   logic      [StSlots-1:0] flush_hit_rel;
 
+  // The distance to the head is taken in slot width, so that a slot past the
+  // end of the ring wraps. A cast to the count width would widen the
+  // subtraction and push every such slot out of the table.
   always_comb begin
     for (int s = 0; s < StSlots; s++) begin
-      slot_rel[s] = slot_cnt_t'(slot_t'(s) - head_q);
+      slot_rel[s] = {1'b0, slot_t'(slot_t'(s) - head_q)};
       hdr_hit[s]  = flush_hits(flush_i, info_q[s].rob_id);
       data_hit[s] = flush_hits(flush_i, data_rob_q[s]);
     end
@@ -704,24 +707,38 @@ module ncv_mem_stq
   end
 
   // Loads wait on every store still in the table whose written range meets
-  // theirs. The range is the bounding range of the store's bursts.
-  logic [BlockW-1:0] load_end;
+  // theirs. The range is the bounding range of the store's bursts. A load
+  // burst stays inside its 128-byte region, so its last block is formed
+  // without a carry out of the two low bits.
+  logic [BlockW-1:0] load_last;
+  logic              load_hit;
+  logic              load_hold_q;
 
-  assign load_end = load_block_i + BlockW'(load_beats_m1_i) + BlockW'(1);
+  assign load_last = {load_block_i[BlockW-1:2], load_block_i[1:0] + load_beats_m1_i};
 
   // range_live_o depends on registered state only
   always_comb begin
     range_live_o = 1'b0;
-    load_hold_o  = 1'b0;
+    load_hit     = 1'b0;
     for (int s = 0; s < StSlots; s++) begin
       if (slot_rel[s] < hdr_n_q && range_q[s]) begin
         range_live_o = 1'b1;
-        if (load_block_i < hi_q[s] && lo_q[s] < load_end) begin
-          load_hold_o = 1'b1;
+        if (load_block_i < hi_q[s] && lo_q[s] <= load_last) begin
+          load_hit = 1'b1;
         end
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_hold_q <= 1'b0;
+    end else begin
+      load_hold_q <= load_hit;
+    end
+  end
+
+  assign load_hold_o = load_hold_q;
 
   assign idle_o = commit_n_q == '0;
 
@@ -788,6 +805,15 @@ module ncv_mem_stq
   a_flush_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_flush |-> flush_rel < hdr_n_q)
   else $error("flush reached no store header");
+
+  for (genvar s = 0; s < StSlots; s++) begin : g_rel_check
+    a_slot_rel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_rel[s] < slot_cnt_t'(StSlots) && slot_at(
+        slot_rel[s]
+    ) == slot_t'(s))
+    else $error("slot distance to the head out of the ring");
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

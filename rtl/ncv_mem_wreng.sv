@@ -104,6 +104,7 @@ module ncv_mem_wreng
   logic        [   IdW-1:0] event_id;
   logic        [PaddrW-1:0] event_addr;
 
+  // Region mask of the drain job, registered with the job below
   assign job_info   = info_i[job_i.slot];
   assign reg_offset = 13'(signed'({1'b0, job_i.vbeat, 5'd0})) - 13'(job_info.base_offset);
   assign win_lo     = 13'(job_info.vstart) << job_info.eew;
@@ -133,9 +134,51 @@ module ncv_mem_wreng
     end
   end
 
-  assign issue       = job_valid_i && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
-  assign job_ready_o = issue;
-  assign b_ready_o   = 1'b1;
+  // --------------------------------------------------------------------------
+  // Job register
+  // --------------------------------------------------------------------------
+
+  // The job is registered with its store's record, limit, data base and
+  // region mask, which keeps the slot mux and the mask off the ID pool. The
+  // slot of a registered job is reported W busy, because the drain no longer
+  // holds it and the tracking has not seen it yet. Without that the store
+  // table could free the store's data or slot under the waiting job.
+  logic                   job_take;
+  logic                   job_valid_q;
+  st_job_t                job_q;
+  st_info_t               job_info_q;
+  vl_t                    job_lim_q;
+  logic     [StBeatW-1:0] job_base_q;
+  logic     [      127:0] job_mask_q;
+  logic     [StSlots-1:0] job_slot;
+  logic     [StSlots-1:0] track_w_busy;
+
+  assign job_ready_o = !job_valid_q || issue;
+  assign job_take    = job_valid_i && job_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+    end else if (job_ready_o) begin
+      job_valid_q <= job_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      job_q      <= job_i;
+      job_info_q <= job_info;
+      job_lim_q  <= lim_i[job_i.slot];
+      job_base_q <= data_base_i[job_i.slot];
+      job_mask_q <= region_mask;
+    end
+  end
+
+  assign job_slot  = job_valid_q ? StSlots'(1) << job_q.slot : '0;
+  assign w_busy_o  = track_w_busy | job_slot;
+
+  assign issue     = job_valid_q && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
+  assign b_ready_o = 1'b1;
 
   // B response register
   // The pool and the tracking see B one cycle after the bus, which keeps the
@@ -161,7 +204,7 @@ module ncv_mem_wreng
     end
   end
 
-  assign idle_o = ids_idle && !b_valid_q;
+  assign idle_o = ids_idle && !b_valid_q && !job_valid_q;
 
   ncv_mem_wr_ids #(
       .NumIds   (NumWriteIds),
@@ -170,10 +213,10 @@ module ncv_mem_wreng
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .axi_rst_ni   (axi_rst_ni),
-      .req_valid_i  (job_valid_i),
-      .req_region_i (RegionW'(job_i.block >> 2)),
-      .req_mask_i   (region_mask),
-      .req_addr_i   ({job_i.block, 5'd0}),
+      .req_valid_i  (job_valid_q),
+      .req_region_i (RegionW'(job_q.block >> 2)),
+      .req_mask_i   (job_mask_q),
+      .req_addr_i   ({job_q.block, 5'd0}),
       .req_ok_o     (id_ok),
       .req_id_o     (id),
       .issue_i      (issue),
@@ -210,8 +253,8 @@ module ncv_mem_wreng
   always_ff @(posedge clk_i) begin
     if (issue) begin
       aw_id_q   <= id;
-      aw_addr_q <= {job_i.block, 5'd0};
-      aw_len_q  <= job_i.beats_m1;
+      aw_addr_q <= {job_q.block, 5'd0};
+      aw_len_q  <= job_q.beats_m1;
     end
   end
 
@@ -229,14 +272,14 @@ module ncv_mem_wreng
       .rst_ni       (rst_ni),
       .issue_i      (issue),
       .issue_id_i   (id),
-      .issue_slot_i (job_i.slot),
+      .issue_slot_i (job_q.slot),
       .w_done_i     (w_done),
       .w_done_slot_i(w_done_slot),
       .b_valid_i    (b_valid_q),
       .b_id_i       (b_id_q),
       .timeout_i    (timeout),
       .timeout_id_i (event_id),
-      .w_busy_o     (w_busy_o),
+      .w_busy_o     (track_w_busy),
       .b_busy_o     (b_busy_o)
   );
 
@@ -266,15 +309,15 @@ module ncv_mem_wreng
       .push_ready_o(wq_ready),
       .push_data_i(
       '{
-          slot: job_i.slot,
-          beats_m1: job_i.beats_m1,
-          vbeat: job_i.vbeat,
-          walk: job_i.walk,
-          store_last: job_i.last,
+          slot: job_q.slot,
+          beats_m1: job_q.beats_m1,
+          vbeat: job_q.vbeat,
+          walk: job_q.walk,
+          store_last: job_q.last,
           id: id,
-          info: job_info,
-          lim: lim_i[job_i.slot],
-          data_base: data_base_i[job_i.slot]
+          info: job_info_q,
+          lim: job_lim_q,
+          data_base: job_base_q
       }
       ),
       .pop_valid_o(wq_valid),
@@ -710,6 +753,12 @@ module ncv_mem_wreng
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f_push |-> out_slot < (OutDepth + 1)'(OutDepth))
   else $error("W queue overflow");
+
+  a_job_record_fixed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_q |-> info_i[job_q.slot] == job_info_q && lim_i[job_q.slot] == job_lim_q
+      && data_base_i[job_q.slot] == job_base_q)
+  else $error("store record changed under a registered job");
 
   a_job_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -138,6 +138,8 @@ module ncv_top
   logic                                 store_beat_valid;
   logic                                 store_beat_ready;
   store_beat_t                          store_beat;
+  logic [NumPhysRegs-1:0]               vrf_stored0;
+  logic [NumPhysRegs-1:0]               vrf_stored1;
   logic [NumQueues-1:0]                 select_valid /* verilator public_flat_rd */;
   rob_id_t [NumQueues-1:0]              select_rob_id /* verilator public_flat_rd */;
 
@@ -273,6 +275,8 @@ module ncv_top
     .store_beat_valid_o (store_beat_valid),
     .store_beat_ready_i (store_beat_ready),
     .store_beat_o       (store_beat),
+    .stored0_o          (vrf_stored0),
+    .stored1_o          (vrf_stored1),
     .select_valid_o     (select_valid),
     .select_rob_id_o    (select_rob_id)
   );
@@ -412,6 +416,8 @@ module ncv_top
     .store_beat_valid_i   (store_beat_valid),
     .store_beat_ready_o   (store_beat_ready),
     .store_beat_i         (store_beat),
+    .stored0_i            (vrf_stored0),
+    .stored1_i            (vrf_stored1),
     .rd_valid_o           (vrf_rd_valid[VrfRdLoad]),
     .rd_req_o             (vrf_rd_req[VrfRdLoad]),
     .rd_gnt_i             (vrf_rd_gnt[VrfRdLoad]),

@@ -68,10 +68,20 @@ constexpr uint64_t kRegion2M = 0x0000008000000000ull;
 constexpr uint64_t kRegion1G = 0x000000c000000000ull;
 constexpr int kPages4K = 32;
 
+// Pages whose virtual page numbers use the top bits of the 52-bit field,
+// mapped into the 44-bit physical page space
+constexpr uint64_t kRegionHigh = 0xfedcba9876540000ull;
+constexpr int kPagesHigh = 8;
+
 struct PageTable {
   std::array<Page, kPages4K> small;
+  std::array<Page, kPagesHigh> high;
   Page mid;
   Page large;
+
+  static bool in_high(uint64_t va) {
+    return va >= kRegionHigh && va < kRegionHigh + kPagesHigh * 4096ull;
+  }
 
   void randomize(std::mt19937_64& rng, bool clean) {
     for (auto& page : small) {
@@ -83,6 +93,10 @@ struct PageTable {
       if (pick >= 83 && pick < 88) page.perm_r = false;
       if (pick >= 88 && pick < 94) page.fault = kMmuPage;
       if (pick >= 94) page.fault = kMmuAccess;
+    }
+    for (auto& page : high) {
+      page = Page{};
+      page.ppn = (rng() & 0xfffffffffull) | 0x80000000000ull;
     }
     mid = Page{};
     mid.size = kPage2M;
@@ -97,6 +111,7 @@ struct PageTable {
   Page lookup(uint64_t vpn, std::mt19937_64& rng) const {
     uint64_t va = vpn << 12;
     if (va >= kRegion4K && va < kRegion4K + kPages4K * 4096ull) return small[(va - kRegion4K) >> 12];
+    if (in_high(va)) return high[(va - kRegionHigh) >> 12];
     if (va >= kRegion2M && va < kRegion2M + (2ull << 20)) {
       Page page = mid;
       page.ppn |= rng() & 0x1ff;
@@ -115,6 +130,7 @@ struct PageTable {
   uint64_t paddr(uint64_t va) const {
     if (va >= kRegion4K && va < kRegion4K + kPages4K * 4096ull)
       return (small[(va - kRegion4K) >> 12].ppn << 12) | (va & 0xfff);
+    if (in_high(va)) return (high[(va - kRegionHigh) >> 12].ppn << 12) | (va & 0xfff);
     if (va >= kRegion2M && va < kRegion2M + (2ull << 20)) return (mid.ppn << 12) | (va & 0x1fffff);
     return (large.ppn << 12) | (va & 0x3fffffff);
   }
@@ -125,7 +141,7 @@ struct PageTable {
     if (va >= kRegion4K && va < kRegion4K + kPages4K * 4096ull) {
       page = small[(va - kRegion4K) >> 12];
     } else if ((va >= kRegion2M && va < kRegion2M + (2ull << 20)) ||
-               (va >= kRegion1G && va < kRegion1G + (1ull << 30))) {
+               (va >= kRegion1G && va < kRegion1G + (1ull << 30)) || in_high(va)) {
       return 0;
     } else {
       return store ? kCauseStorePage : kCauseLoadPage;
@@ -466,6 +482,7 @@ class Bench {
   long head_ = 0;
   long tail_ = 0;
   long idle_cycles_ = 0;
+  std::array<long, 2> slot_responses_{};
 
   // Knobs
   int chan_ready_pct_ = 85;
@@ -503,6 +520,7 @@ class Bench {
   bool directed_kill_waiting(bool header);
   bool directed_gather_rate();
   bool directed_overlap();
+  bool directed_high_pages();
   bool random_phase();
 };
 
@@ -978,6 +996,7 @@ void Bench::step() {
     dut.mmu_rsp_perm_r_i = page.perm_r;
     dut.mmu_rsp_perm_w_i = page.perm_w;
     dut.mmu_rsp_fault_i = unsigned(page.fault);
+    slot_responses_[size_t(mmu_[pick].slot & 1)]++;
     if (trace_) {
       std::printf("%ld: mmu rsp slot %d vpn %llx fault %d r %d w %d\n", cycle_, mmu_[pick].slot,
                   (unsigned long long)mmu_[pick].vpn, page.fault, int(page.perm_r),
@@ -1431,6 +1450,65 @@ bool Bench::directed_overlap() {
   return errors_ == 0;
 }
 
+// Accesses above 2^57, where the virtual page number fills all 52 bits. The
+// unit must send every VPN bit to the MMU, fill the TLB with it and keep
+// each response on the slot of its request. Gathers reach the pages through
+// the base and through the index, loads and stores alike, and one scatter
+// has an element on an unmapped page above 2^63, which the MMU faults.
+bool Bench::directed_high_pages() {
+  directed_ = true;
+  chan_ready_pct_ = 100;
+  mmu_ready_pct_ = 100;
+  gnt_pct_ = 100;
+  mmu_max_latency_ = 20;
+  drain_max_ = 64;
+  table_.randomize(rng_, true);
+  flush_tlb_ = true;
+  const std::array<long, 2> responses = slot_responses_;
+  const long faults = count_.page_faults;
+  const long instrs = count_.instrs;
+  constexpr uint64_t kUnmapped = 0x8000000000003000ull;
+  constexpr int kCount = 12;
+  for (int k = 0; k < kCount; k++) {
+    Instr in;
+    in.id = next_id_;
+    in.store = (k % 3) == 1;
+    in.eew = 3;
+    in.vl = 8;
+    if (k % 4 == 3) {
+      in.base = kRegionHigh + 4096ull * unsigned(rand_range(0, kPagesHigh - 2)) + 4096 - 24;
+    } else {
+      in.mop = kMopIdxUnord;
+      in.index_eew = 3;
+      const bool from_index = (k % 2) == 0;
+      in.base = from_index ? 0 : kRegionHigh;
+      for (int e = 0; e < in.vl; e++) {
+        const uint64_t offset = uint64_t(rand_range(0, kPagesHigh * 4096 - 8)) & ~7ull;
+        in.index[size_t(e)] = from_index ? kRegionHigh + offset : offset;
+      }
+      if (k == kCount - 2) in.index[5] = kUnmapped;
+      for (int r = 0; r < 8; r++) in.index_preg[size_t(r)] = 16 + r;
+    }
+    stream_.push_back(in);
+    next_id_ = (next_id_ + 1) & 0x3f;
+  }
+  while ((!stream_.empty() || open_instr()) && idle_cycles_ < 2000) step();
+  const long slot0 = slot_responses_[0] - responses[0];
+  const long slot1 = slot_responses_[1] - responses[1];
+  std::printf("high pages: %ld instructions, MMU responses %ld on slot 0 and %ld on slot 1\n",
+              count_.instrs - instrs, slot0, slot1);
+  if (count_.instrs - instrs != kCount) fail("high pages: not every access finished");
+  if (slot0 == 0 || slot1 == 0) fail("high pages: a miss slot was never used");
+  if (count_.page_faults == faults) fail("high pages: the unmapped page did not fault");
+  directed_ = false;
+  chan_ready_pct_ = 85;
+  mmu_ready_pct_ = 70;
+  gnt_pct_ = 70;
+  mmu_max_latency_ = 20;
+  drain_max_ = 2;
+  return errors_ == 0;
+}
+
 bool Bench::random_phase() {
   table_.randomize(rng_, false);
   flush_tlb_ = true;
@@ -1455,6 +1533,7 @@ int Bench::run() {
   directed_kill_waiting(false);
   directed_gather_rate();
   directed_overlap();
+  directed_high_pages();
   random_phase();
 
   std::printf(

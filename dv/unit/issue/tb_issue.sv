@@ -55,6 +55,8 @@ module tb_issue;
   logic                              store_ready;
   store_beat_t                       store_beat;
   logic        [      NumQueues-1:0] select_valid;
+  logic        [    NumPhysRegs-1:0] stored0;
+  logic        [    NumPhysRegs-1:0] stored1;
   rob_id_t     [      NumQueues-1:0] select_rob_id;
 
   ncv_issue u_dut (
@@ -89,6 +91,8 @@ module tb_issue;
       .store_beat_valid_o(store_valid),
       .store_beat_ready_i(store_ready),
       .store_beat_o      (store_beat),
+      .stored0_o         (stored0),
+      .stored1_o         (stored1),
       .select_valid_o    (select_valid),
       .select_rob_id_o   (select_rob_id)
   );
@@ -878,6 +882,15 @@ module tb_issue;
   task automatic step_inputs();
     bit bank_used[NumBanks];
 
+    // The exported scoreboard holds what the previous cycles wrote
+    for (int preg = 0; preg < NumPhysRegs; preg++) begin
+      if (stored0[preg] != written[preg][0] || stored1[preg] != written[preg][1]) begin
+        $error("p%0d stored %0b%0b, written %0b%0b", preg, stored1[preg], stored0[preg],
+               written[preg][1], written[preg][0]);
+        errors++;
+      end
+    end
+
     vrf_wb      = '0;
     issue_valid = 1'b0;
     preg_alloc  = '0;
@@ -1097,7 +1110,7 @@ module tb_issue;
         errors++;
       end else begin
         void'(ldst_order.pop_front());
-        if (!sources_written(agu_uop, agu_uop.uop.fu == FuLoad)) begin
+        if (!sources_written(agu_uop, 1'b0)) begin
           $error("AGU rob %0d handed over before its address operands were written",
                  agu_uop.rob_id);
           errors++;

@@ -55,9 +55,8 @@ module ncv_mem_rd_ids_tb;
   );
 
   ncv_mem_rd_ids #(
-      .NumIds  (NumIds),
-      .RowW    (RowW),
-      .BeatCntW(2)
+      .NumIds(NumIds),
+      .RowW  (RowW)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),

@@ -26,6 +26,8 @@ module ncv_mem_tb;
   logic                              sb_valid;
   logic                              sb_ready;
   store_beat_t                       sb;
+  logic         [   NumPhysRegs-1:0] stored0;
+  logic         [   NumPhysRegs-1:0] stored1;
   logic                              rd_valid;
   vrf_rd_req_t                       rd_req;
   logic                              rd_gnt;
@@ -60,6 +62,8 @@ module ncv_mem_tb;
       .store_beat_valid_i  (sb_valid),
       .store_beat_ready_o  (sb_ready),
       .store_beat_i        (sb),
+      .stored0_i           (stored0),
+      .stored1_i           (stored1),
       .rd_valid_o          (rd_valid),
       .rd_req_o            (rd_req),
       .rd_gnt_i            (rd_gnt),
@@ -337,6 +341,28 @@ module ncv_mem_tb;
     wr_ready <= ($urandom_range(99) < wr_ready_pct);
   end
 
+  // Scoreboard of the old destination reads. Every beat starts written. A
+  // case clears the beats its producer has yet to write, and loads of the
+  // chained case write their own destination into the VRF model.
+  bit                   track_writes;
+  bit [NumPhysRegs-1:0] wr_seen0;
+  bit [NumPhysRegs-1:0] wr_seen1;
+
+  always @(negedge clk) begin
+    stored0  = stored0 | wr_seen0;
+    stored1  = stored1 | wr_seen1;
+    wr_seen0 = '0;
+    wr_seen1 = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rd_valid && rd_gnt && !(rd_req.beat ? stored1[rd_req.preg] : stored0[rd_req.preg]))
+    begin
+      fail($sformatf("old destination p%0d beat %0d read before it was written", rd_req.preg,
+                     rd_req.beat));
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && wr_valid && wr_ready) begin
       automatic int id = int'(wr.rob_id);
@@ -352,6 +378,11 @@ module ncv_mem_tb;
         insns[id].written[k]++;
         for (int b = 0; b < 32; b++) begin
           insns[id].data[32*k+b] = wr.data[8*b+:8];
+        end
+        if (track_writes) begin
+          vrf_model[wr.preg][256*int'(wr.beat)+:256] = wr.data;
+          if (wr.beat) wr_seen1[wr.preg] = 1'b1;
+          else wr_seen0[wr.preg] = 1'b1;
         end
         if (wr.last != (k == 2 * int'(insns[id].nregs) - 1)) begin
           fail($sformatf("load %0d last flag wrong on beat %0d", id, k));
@@ -396,6 +427,7 @@ module ncv_mem_tb;
   burst_t      aw_q         [$];
   burst_t      b_q          [$];
   int unsigned latency;
+  int unsigned aw_ready_pct;
   int unsigned r_beat;
   int unsigned w_beat;
   int unsigned aw_allowed;
@@ -414,10 +446,12 @@ module ncv_mem_tb;
   int unsigned     strobed_n   [$];
   int unsigned     id_overlaps;
 
+  // The write engine may offer W ahead of its AW, which AXI allows. This
+  // slave takes W beats only for an accepted AW.
   always @(negedge clk) begin
     axi_rsp.ar_ready <= 1'b1;
-    axi_rsp.aw_ready <= 1'b1;
-    axi_rsp.w_ready  <= ($urandom_range(9) != 0);
+    axi_rsp.aw_ready <= ($urandom_range(99) < aw_ready_pct);
+    axi_rsp.w_ready  <= ($urandom_range(9) != 0) && aw_q.size() != 0;
   end
 
   always @(posedge clk) begin
@@ -1186,6 +1220,45 @@ module ncv_mem_tb;
     wait_idle();
   endtask
 
+  // A load waits for the last of nine older stores, the one it overlaps.
+  // Each round moves the oldest store nine slots on, so within eight rounds
+  // the overlapped store sits in a slot past the end of the ring while the
+  // oldest is still before it.
+  task automatic test_store_load_order_wrap();
+    for (int round = 0; round < 8; round++) begin
+      automatic int              stores[$];
+      automatic int              ld;
+      automatic longint unsigned base;
+      base = 64'h3100_0000 + longint'(round) * 64'h1000;
+      for (int n = 0; n < 9; n++) begin
+        automatic int st;
+        st           = new_insn(1'b1, 3, 1, base + longint'(n) * 64'h100, 1'b0, 0);
+        insns[st].vl = 8;
+        stores.push_back(st);
+        store_order.push_back(st);
+        issue(st);
+      end
+      ld           = new_insn(1'b0, 3, 1, base + 64'h810, 1'b0, 0);
+      insns[ld].vl = 8;
+      fork
+        issue(ld);
+        begin
+          wait_status(stores[8]);
+          repeat (60) @(posedge clk);
+          if (insns[ld].status_seen) begin
+            fail($sformatf("round %0d: load completed before the older store was written", round));
+          end
+          foreach (stores[n]) commit_store_now(stores[n]);
+        end
+      join
+      wait_status(ld);
+      check_load(ld);
+      foreach (stores[n]) insns[stores[n]].used = 1'b0;
+      insns[ld].used = 1'b0;
+      wait_idle();
+    end
+  endtask
+
   task automatic test_load_faults();
     int id;
     for (int n = 0; n < 24; n++) begin
@@ -1825,6 +1898,166 @@ module ncv_mem_tb;
     cycles = cycle - start;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Old destination wait
+  // --------------------------------------------------------------------------
+
+  // The old group's producer has yet to write it, as allocation leaves it
+  function automatic void clear_old(int id);
+    for (int i = 0; i < int'(insns[id].nregs); i++) begin
+      stored0[insns[id].vd_old_preg[i]] = 1'b0;
+      stored1[insns[id].vd_old_preg[i]] = 1'b0;
+    end
+  endfunction
+
+  // Producer of the old group, which writes each beat with new values in a
+  // random order after a random delay. The load must take the new values
+  // and cannot complete before the last one.
+  task automatic produce_old(int id, int max_delay);
+    int order[$];
+    for (int k = 0; k < 2 * int'(insns[id].nregs); k++) order.push_back(k);
+    order.shuffle();
+    foreach (order[n]) begin
+      automatic int k = order[n];
+      automatic int preg = int'(insns[id].vd_old_preg[k/2]);
+      repeat ($urandom_range(max_delay)) @(negedge clk);
+      if (insns[id].status_seen) begin
+        fail($sformatf("load %0d completed before old beat %0d was written", id, k));
+      end
+      for (int b = 0; b < 32; b++) vrf_model[preg][256*(k%2)+8*b+:8] = 8'($urandom);
+      if (k % 2 != 0) stored1[preg] = 1'b1;
+      else stored0[preg] = 1'b1;
+    end
+  endtask
+
+  task automatic issue_form(int id, int form);
+    case (form)
+      0:       issue(id);
+      1:       issue_strided(id);
+      default: issue_gather(id, 1'($urandom_range(1)), Vlen);
+    endcase
+  endtask
+
+  // Every load form, masked or not, whose old group is written beat by beat
+  // while its data arrives or long after
+  task automatic test_old_wait(int count);
+    int id;
+    int form;
+    for (int n = 0; n < count; n++) begin
+      form = n % 4;
+      case (form)
+        0: id = new_insn(1'b0, $urandom_range(3), 1 << $urandom_range(3), random_base(n % 16),
+                         1'(n % 2), 20);
+        1: id = new_strided(1'b0, n, 1'(n % 2), 20);
+        2: id = new_gather(n, 1'(n % 2));
+        default: begin
+          form = n % 3;
+          id   = new_segment(n, form, 1'(n % 2), 12);
+        end
+      endcase
+      @(negedge clk);
+      clear_old(id);
+      fork
+        issue_form(id, form);
+        produce_old(id, (n % 3 == 0) ? 60 : 3);
+      join
+      wait_status(id);
+      check_load(id);
+      insns[id].used = 1'b0;
+    end
+  endtask
+
+  // Three loads, one of which waits for its old group, and a flush from a
+  // random one of them at a random time. The survivors complete once the
+  // group is written, a flushed load reports only if it did so before the
+  // flush, and the reader serves the loads after the flush.
+  task automatic test_old_flush(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      automatic int ids[3];
+      automatic bit reported[3];
+      automatic int waiting = $urandom_range(2);
+      automatic int cut = $urandom_range(2);
+      for (int k = 0; k < 3; k++) begin
+        ids[k] = new_insn(1'b0, 3, 1 << $urandom_range(3), random_base(k), 1'(k % 2), 0);
+      end
+      @(negedge clk);
+      clear_old(ids[waiting]);
+      for (int k = 0; k < 3; k++) issue(ids[k]);
+      repeat ($urandom_range(150, 5)) @(posedge clk);
+      @(negedge clk);
+      foreach (ids[k]) reported[k] = insns[ids[k]].status_seen;
+      flush = '{valid: 1'b1, all: 1'b0, rob_id: rob_id_t'(ids[cut])};
+      @(negedge clk);
+      flush = '0;
+      if (waiting < cut) produce_old(ids[waiting], 8);
+      for (int k = 0; k < cut; k++) begin
+        wait_status(ids[k]);
+        check_load(ids[k]);
+      end
+      if (waiting >= cut) produce_old(ids[waiting], 8);
+      repeat (300) @(posedge clk);
+      for (int k = cut; k < 3; k++) begin
+        if (insns[ids[k]].status_seen && !reported[k]) begin
+          fail($sformatf("flushed load %0d reported", ids[k]));
+        end
+      end
+      foreach (ids[k]) insns[ids[k]].used = 1'b0;
+      wait_idle();
+      if (int'(lsu_rsp.rows_free) != LdRows) fail("rows not returned after the flush");
+      test_loads(2, 1'b1);
+    end
+  endtask
+
+  // Gathers where each one merges into the destination of the one before,
+  // as in a loop of tail-undisturbed gathers. Four register groups rotate,
+  // and a group is taken again only after the load that reads it as its
+  // old destination has been checked, as the free list would allow.
+  task automatic test_old_chain(int count, output int unsigned cycles);
+    int          ids     [$];
+    int          checked;
+    int unsigned start;
+    track_writes = 1'b1;
+    checked      = 0;
+    start        = cycle;
+    fork
+      begin
+        for (int n = 0; n < count; n++) begin
+          automatic int id;
+          id                = new_insn(1'b0, 3, 8, 64'h3800_0000, 1'(n % 2), 0);
+          insns[id].vl      = (n % 3 == 0) ? 60 : 64;
+          insns[id].vta     = 1'b0;
+          insns[id].vma     = 1'b0;
+          insns[id].indexed = 1'b1;
+          for (int e = 0; e < Vlen; e++) insns[id].index[e] = $urandom_range((1 << 17) - 1) * 8;
+          for (int i = 0; i < MaxGroup; i++) begin
+            insns[id].vd_preg[i]     = 32 + 8 * (n % 4) + i;
+            insns[id].vd_old_preg[i] = 32 + 8 * ((n + 3) % 4) + i;
+          end
+          while (checked + 2 < n) @(posedge clk);
+          @(negedge clk);
+          for (int i = 0; i < MaxGroup; i++) begin
+            stored0[insns[id].vd_preg[i]] = 1'b0;
+            stored1[insns[id].vd_preg[i]] = 1'b0;
+          end
+          ids.push_back(id);
+          issue_gather(id, 1'b0, Vlen);
+        end
+      end
+      begin
+        for (int n = 0; n < count; n++) begin
+          while (ids.size() == 0) @(posedge clk);
+          wait_status(ids[0]);
+          check_load(ids[0]);
+          insns[ids[0]].used = 1'b0;
+          void'(ids.pop_front());
+          checked++;
+        end
+      end
+    join
+    cycles       = cycle - start;
+    track_writes = 1'b0;
+  endtask
+
   // Every byte either memory has written must match the reference
   function automatic void check_written();
     foreach (mem[a]) begin
@@ -1868,6 +2101,44 @@ module ncv_mem_tb;
     wait_idle();
     wdog_limit = 16'd8;
     test_loads(8, 1'b1);
+  endtask
+
+  // AW is mostly refused while stores follow each other, so drain jobs wait
+  // in the write engine after the drain has passed their store, and later
+  // stores' data fills the buffer behind them
+  task automatic test_stores_aw_stall();
+    aw_ready_pct = 15;
+    test_stores(60, 1'b0);
+    aw_ready_pct = 100;
+  endtask
+
+  // A store over the bytes of two writes on different IDs waits in the write
+  // engine for a B response after the drain has passed it. Four stores of
+  // 16 beats follow, and would overwrite its data beats if they were freed
+  // before its W burst.
+  task automatic test_job_wait();
+    int id;
+    latency    = 600;
+    wdog_limit = 16'd64;
+    for (int n = 0; n < 7; n++) begin
+      if (n < 3) begin
+        id           = new_insn(1'b1, 3, 1, 64'h7000_0000 + ((n == 1) ? 64'd32 : 64'd0), 1'b0, 0);
+        insns[id].vl = (n == 2) ? 8 : 4;
+      end else begin
+        id           = new_insn(1'b1, 3, 8, 64'h7001_0000 + longint'(n) * 64'h1000, 1'b0, 0);
+        insns[id].vl = 64;
+      end
+      store_order.push_back(id);
+      issue(id);
+      wait_status(id);
+      if (insns[id].status.exc) fail($sformatf("store %0d unexpected exception", id));
+      commit_store_now(id);
+      insns[id].used = 1'b0;
+    end
+    wait_idle();
+    check_memory(64'h7000_0000, 64'h7001_8000);
+    latency    = 20;
+    wdog_limit = 16'd8;
   endtask
 
   // A lost B response expires and is quarantined, so memory goes idle
@@ -2125,9 +2396,12 @@ module ncv_mem_tb;
     alloc_count  = '0;
     commit       = '0;
     flush        = '0;
+    stored0      = '1;
+    stored1      = '1;
     wdog_limit   = 16'd8;
     latency      = 20;
     wr_ready_pct = 80;
+    aw_ready_pct = 100;
     axi_rsp      = '0;
     for (int p = 0; p < NumPhysRegs; p++) begin
       for (int b = 0; b < 64; b++) vrf_model[p][8*b+:8] = 8'($urandom);
@@ -2146,12 +2420,18 @@ module ncv_mem_tb;
     $display("RESULT stores_unmasked errors=%0d", errors);
     test_stores(100, 1'b1);
     $display("RESULT stores_masked errors=%0d", errors);
+    test_stores_aw_stall();
+    $display("RESULT stores_aw_stall errors=%0d", errors);
+    test_job_wait();
+    $display("RESULT job_wait errors=%0d", errors);
     test_load_faults();
     $display("RESULT load_faults errors=%0d", errors);
     test_store_faults();
     $display("RESULT store_faults errors=%0d", errors);
     test_store_load_order();
     $display("RESULT store_load_order errors=%0d", errors);
+    test_store_load_order_wrap();
+    $display("RESULT store_load_order_wrap errors=%0d", errors);
     test_flush();
     $display("RESULT flush errors=%0d", errors);
     test_lost_b();
@@ -2219,6 +2499,10 @@ module ncv_mem_tb;
     $display("RESULT segment_load_faults errors=%0d", errors);
     test_segment_skip_rows();
     $display("RESULT segment_skip_rows errors=%0d", errors);
+    test_old_wait(96);
+    $display("RESULT old_wait errors=%0d", errors);
+    test_old_flush(24);
+    $display("RESULT old_flush errors=%0d", errors);
 
     latency      = 40;
     wr_ready_pct = 100;
@@ -2228,6 +2512,8 @@ module ncv_mem_tb;
     $display("RESULT vlse64_m8_stream elements=1024 cycles=%0d errors=%0d", cycles, errors);
     test_gather_stream(16, cycles);
     $display("RESULT vluxei64_m8_stream elements=1024 cycles=%0d errors=%0d", cycles, errors);
+    test_old_chain(16, cycles);
+    $display("RESULT vluxei64_m8_chain elements=1024 cycles=%0d errors=%0d", cycles, errors);
 
     for (int c = 0; c < NumRasClasses; c++) begin
       if (ras_count[c] != ras_expect[c]) begin
