@@ -794,7 +794,10 @@ void Harness::handle_trap(const Record &record, const ncv::Completion &expected)
   uint64_t vaddr = model_memory.last_fault_vaddr;
   PageEntry *entry = pages.lookup_mut(vaddr);
   if (!entry) {
-    pages.map(vaddr & ~0xfffull, vaddr & ~0xfffull, 4096, PAGE_4K);
+    // The physical address has 56 bits, so a page above that is mapped onto
+    // its low 56 bits instead of onto itself.
+    const uint64_t page = vaddr & ~0xfffull;
+    pages.map(page, page & ((1ull << 56) - 1), 4096, PAGE_4K);
   } else {
     entry->fault = 0;
     entry->read  = true;
@@ -1104,6 +1107,7 @@ void Harness::mmu_drive() {
     top_->mmu_rsp_perm_w_i = 0;
     top_->mmu_rsp_fault_i  = 1;
   } else {
+    checker.expect((entry->ppn >> 44) == 0, cycle_, "page table entry with a PPN wider than 44 bits");
     top_->mmu_rsp_ppn_i    = entry->ppn;
     top_->mmu_rsp_size_i   = entry->size;
     top_->mmu_rsp_perm_r_i = entry->read;

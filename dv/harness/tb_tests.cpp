@@ -205,8 +205,10 @@ ncv::Request random_fp(Rng &rng) {
 
 // Loads and stores over the data region. Index registers are masked first
 // so every index stays inside the region. A pick of 0 to 39 fixes the form
-// (pick % 10), a segment (pick / 10 odd) and a store (pick >= 20).
-void random_memory(Harness &h, std::vector<ProgramEntry> &out, bool allow_store, int pick = -1) {
+// (pick % 10), a segment (pick / 10 odd) and a store (pick >= 20). An
+// ordered of 0 or 1 fixes the order of an indexed form.
+void random_memory(Harness &h, std::vector<ProgramEntry> &out, bool allow_store, int pick = -1,
+                   int ordered = -1) {
   Rng &rng = h.rng;
   for (;;) {
     Shape    shape = random_shape(rng, false);
@@ -232,7 +234,9 @@ void random_memory(Harness &h, std::vector<ProgramEntry> &out, bool allow_store,
         rs2 = uint64_t(int64_t(rng.range(0, 16)) - 8) * (eew / 8) * rng.range(1, 4);
         break;
       case 4:
-      case 5: mop = rng.chance(0.5) ? INDEX_ORD : INDEX_UNORD; break;
+      case 5:
+        mop = (ordered >= 0 ? ordered == 1 : rng.chance(0.5)) ? INDEX_ORD : INDEX_UNORD;
+        break;
       case 6:
         nf   = 1u << rng.below(4);
         insn = is_store ? store_whole(reg, 10, nf) : load_whole(eew, reg, 10, nf);
@@ -465,6 +469,10 @@ bool test_random_mem(Harness &h) {
     if (h.rng.chance(0.25)) h.program.push_back({random_int(h.rng, 0.0)});
     else random_memory(h, h.program, true, k < 120 ? int(k % 40) : -1);
   }
+  dump_registers(h);
+
+  // Every form once more, so that no seed misses one
+  for (int pick = 0; pick < 40; pick++) random_memory(h, h.program, true, pick, pick % 10 == 4);
   dump_registers(h);
   return finish_forms(h, kEveryForm);
 }
@@ -1586,6 +1594,11 @@ const std::map<std::string, TestFunction> &tests() {
       {"fault_first_gather", test_fault_first_gather},
       {"reset_traffic_stores", test_reset_traffic_stores},
       {"poison_store_forms", test_poison_store_forms},
+      {"store_load_order", test_store_load_order},
+      {"gather_index_widths", test_gather_index_widths},
+      {"fp_special", test_fp_special},
+      {"int_extend", test_int_extend},
+      {"ras_log", test_ras_log},
   };
   return registry;
 }

@@ -47,6 +47,15 @@ bool test_fault_first_gather(Harness &h);
 bool test_reset_traffic_stores(Harness &h);
 bool test_poison_store_forms(Harness &h);
 
+// Conversion, extension and RAS register tests of tb_tests_cov.cpp
+bool test_fp_special(Harness &h);
+bool test_int_extend(Harness &h);
+bool test_ras_log(Harness &h);
+
+// Ordering and gather reductions of tb_tests_reduce.cpp
+bool test_store_load_order(Harness &h);
+bool test_gather_index_widths(Harness &h);
+
 // Every load and store form of the V extension, as the harness names them
 inline const std::vector<std::string> kEveryForm = {
     "unit-stride load",

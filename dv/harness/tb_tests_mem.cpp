@@ -858,6 +858,7 @@ bool test_fault_first_gather(Harness &h) {
 // committed store has pending), and a checked run of every form follows,
 // with an APB access in the first cycle after reset.
 bool test_reset_traffic_stores(Harness &h) {
+  constexpr unsigned kReadWaitLimit = 2000;
   matrix_setup(h);
   h.reset(8, true);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
@@ -872,8 +873,16 @@ bool test_reset_traffic_stores(Harness &h) {
     h.axi.max_latency = 400;
     unsigned stop     = unsigned(h.rng.range(40, 250));
     for (unsigned k = 0; k < stop; k++) h.step();
-    std::printf("reset after %u cycles, %zu of %zu dispatched, %u reads outstanding\n", stop,
-                h.next_program_index(), h.program.size(), h.reads_outstanding());
+
+    // The drawn stop can fall between the reads, so move it to the next
+    // cycle with a read in flight, which the reset must then drop
+    unsigned waited = 0;
+    while (h.reads_outstanding() == 0 && waited < kReadWaitLimit && !h.checker.failed()) {
+      h.step();
+      waited++;
+    }
+    std::printf("reset after %u cycles, %zu of %zu dispatched, %u reads outstanding\n",
+                stop + waited, h.next_program_index(), h.program.size(), h.reads_outstanding());
     h.checker.expect(h.next_program_index() > 4, h.cycle(),
                      "too few accesses dispatched before the reset");
 

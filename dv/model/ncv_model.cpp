@@ -563,9 +563,12 @@ void Model::exec_int(const Decoded &d, Context &c) {
       });
       return;
     case 0x10: {  // vmv.s.x
-      set_element(d.vd, sew, 0, xval & m);
+      // Element 0 and the tail below vstart are prestart elements, so a
+      // restarted move leaves them alone.
+      if (c.vstart == 0) set_element(d.vd, sew, 0, xval & m);
       if (c.vta)
-        for (unsigned i = 1; i < kVlen / sew; i++) write_agnostic(d.vd, sew, i);
+        for (unsigned i = std::max(1u, unsigned(c.vstart)); i < kVlen / sew; i++)
+          write_agnostic(d.vd, sew, i);
       return;
     }
     case 0x12: {
@@ -790,9 +793,10 @@ void Model::exec_fp(const Decoded &d, Context &c) {
       });
       return;
     case 0x10:  // vfmv.s.f
-      set_element(d.vd, sew, 0, scalar);
+      if (c.vstart == 0) set_element(d.vd, sew, 0, scalar);
       if (c.vta)
-        for (unsigned i = 1; i < kVlen / sew; i++) write_agnostic(d.vd, sew, i);
+        for (unsigned i = std::max(1u, unsigned(c.vstart)); i < kVlen / sew; i++)
+          write_agnostic(d.vd, sew, i);
       return;
     case 0x13:
       if (d.vs1 == 0x00) {

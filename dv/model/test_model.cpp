@@ -204,6 +204,22 @@ void test_integer() {
     check_eq(m.element(6, 32, 0), 9, "vl 0 writes nothing");
   }
   {
+    // vmv.s.x restarted with 0 < vstart < vl keeps its prestart elements
+    Model m;
+    fill(m, 7, 32, 16, 0x100, 1);
+    Request r = request(opv(0x10, MVX, 7, 0, 1), 32, 0, 8, true);
+    r.rs1     = 0x55;
+    r.vstart  = 3;
+    m.execute(r, mem);
+    check_eq(m.element(7, 32, 0), 0x100, "vmv.s.x keeps element 0 below vstart");
+    check_eq(m.element(7, 32, 2), 0x102, "vmv.s.x keeps the tail below vstart");
+    check_eq(m.element(7, 32, 3), 0xffffffff, "vmv.s.x tail from vstart");
+    r.vstart = 0;
+    m.execute(r, mem);
+    check_eq(m.element(7, 32, 0), 0x55, "vmv.s.x writes element 0 at vstart 0");
+    check_eq(m.element(7, 32, 1), 0xffffffff, "vmv.s.x tail at vstart 0");
+  }
+  {
     Model m;
     m.set_element(2, 32, 0, 0xfffffff0);
     m.set_element(1, 32, 0, 0x10);
