@@ -13,7 +13,7 @@ UNIT         ?= ncv_top
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(UNIT)
-export DESIGN_NICKNAME  = $(UNIT)$(if $(NCV_REDUCE),_reduced)
+export DESIGN_NICKNAME  = $(UNIT)$(if $(NCV_REDUCE),_reduced)$(if $(NCV_GLUE_UNITS),_glue)
 
 # The macro simulation models are left out. The slang front end turns every
 # cell of ADDITIONAL_LIBS into a black box.
@@ -38,11 +38,22 @@ export VERILOG_TOP_PARAMS = Cfg '{$(subst $(space),$(comma),$(strip $(NCV_CFG_SE
 endif
 
 # ----------------------------------------------------------------------------
+# Glue of the hierarchical run
+# ----------------------------------------------------------------------------
+
+# NCV_GLUE_UNITS lists the units that stay black boxes, so only the top
+# level's own logic is synthesized. syn.mk sets it for the hierarchical run.
+ifneq ($(NCV_GLUE_UNITS),)
+export NCV_GLUE_UNITS
+export SYNTH_CANONICALIZE_TCL = $(NCV_ROOT)/syn/synth_glue.tcl
+endif
+
+# ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_ARGS         = -noabc $(NCV_SYNTH_ARGS)
 
 # The partial-product loops of the lane multiplier run 4,096 times, past the
 # front end's default unroll limit of 4,000

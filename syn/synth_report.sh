@@ -91,9 +91,9 @@ count() {
 
 {
   echo "$name  (ASAP7, 2500 ps, slack to data pins)"
-  printf "  cells %s  registers %s  latches %s  macros %s  check problems %s\n" \
+  printf "  cells %s  registers %s  latches %s  macros %s  area %s um2  check problems %s\n" \
     "$(count cells)" "$(count registers)" "$(count latches)" "$(count macros)" \
-    "${problems:-missing}"
+    "$(count area)" "${problems:-missing}"
   grep -hE "^(WC|BC) (setup|hold|recovery|removal|latch) " \
     "$logs/sta_WC.log" "$logs/sta_BC.log" | sed 's/^/  /'
   echo "  yosys $runtime"
