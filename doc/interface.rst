@@ -248,7 +248,10 @@ vector register and completes with vstart 0. Scalar results are still
 returned: ``vmv.x.s`` and ``vfmv.f.s`` return element 0 of vs2 whatever vl is,
 ``vcpop.m`` returns 0 and ``vfirst.m`` returns all ones. Whole-register loads,
 stores and moves ignore vl. Agnostic tail and inactive elements are written
-with all ones. Mask destinations are always tail-agnostic.
+with all ones. Mask destinations are always tail-agnostic. Elements below
+vstart are prestart elements and keep their values, also for ``vmv.s.x`` and
+``vfmv.s.f``. A scalar move restarted with 0 < vstart < vl therefore leaves
+element 0 alone and writes the agnostic tail from element vstart on.
 
 A fault-only-first load traps only on a fault at element 0. A page or access
 fault at a later element i raises no exception and trims vl to i, while a
@@ -427,6 +430,11 @@ order, each naming its slot.
    * - ``fault``
      - 2
      - 0 none, 1 page fault, 2 access fault
+
+The unit sends virtual address bits 63:12 unchanged and checks none of
+them. The MMU must fault every address that its translation mode does not
+map, non-canonical addresses included, and must return a PPN that fits in 44
+bits.
 
 A response with a fault is not entered in the TLB. An access without the
 granted permission is a page fault. ``tlb_flush_i`` invalidates every entry in

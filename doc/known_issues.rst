@@ -18,13 +18,17 @@ The following table lists the failing tests and the reason for each.
    * - Test
      - Reason
    * - ``reads_outstanding``
-     - A stream of vle64.v at LMUL 2 keeps at most 15 reads outstanding. A
+     - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``gather``
-     - Measured 0.556 elements per cycle against the 0.75 target (1843 cycles
-       for 1024 elements with the index registers loaded ahead, 0.477 for the
-       simple loop).
+   * - ``reset_traffic_stores_s68``
+     - No read is in flight at the first reset. From the drawn stop the test
+       waits up to 2,000 cycles for a read to go out, and none does (17 of
+       162 instructions dispatched). The loads dispatched after the round's
+       stores wait for them, and the stores never commit under the open
+       branch. Most probably the load hold sees an overlap through its
+       bounding ranges (section 5). This was not traced, and no design rule
+       is seen broken.
 
 2 Features not yet verified
 ===========================
@@ -48,13 +52,20 @@ against every SEW and LMUL for indexed stores, are checked by hand-computed
 cases in ``model_selftest``, and ``fault_first`` checks a fault-only-first
 segment that straddles a page boundary at the unit.
 
-Seeds outside the suite were swept for the segment forms. The runs of
-``mem_segment`` with seeds 8, 16 and 17, ``mem_backpressure`` with seed 11
-and ``mem_matrix_segment`` with seeds 2, 3, 6, 7 and 8 found strided segment
-accesses that lost or misread the bytes of a segment sharing a block with
-its neighbour, and a read-out that passed rows not yet allocated. Both are
-fixed, and those seeds pass. The sweep was not repeated at a larger scale
-after the fixes.
+Seeds outside the suite were swept in 1,676 runs of the memory and
+speculation tests (40 to 121 seeds per test, ``+w_after_aw`` included). They
+found a load hold that missed every store in a slot past the end of the store
+table's ring, so a younger load could read memory before an older
+overlapping store was written (this also explained the gathers and tail bytes
+that read stale memory), a read-out that freed a stale row after a
+whole-register load restarted from a read error, and two faults of the
+harness (``random_mem`` could miss a form by chance, and
+``reset_traffic_stores`` could reach its reset with no read in flight). All
+are fixed except that one seed of ``reset_traffic_stores`` still reaches its
+reset with no read in flight (section 1), and each failing seed stays in the
+suite. The sweep has not been
+repeated after the fixes, and ``random_fp_reduction`` and the
+``mem_matrix`` tests were swept with 61 seeds each.
 
 The model reports an address fault ahead of a poisoned store data word at
 the same element (``doc/interface.rst`` section 6), but the harness injects
@@ -84,18 +95,26 @@ instruction of the V extension that the interface calls legal executes.
    * - Feature
      - State
    * - Full-design synthesis
-     - ``make synth`` of ``ncv_top`` was stopped by the operating system at
-       10.2 GB after 53 minutes, in the first optimization pass after
-       coarse synthesis, on a machine whose other jobs held the rest of its
-       24 GB. The units were synthesized one at a time instead
-       (``syn/README.rst`` section 6.1).
+     - The flat ``make synth`` of ``ncv_top`` was stopped by the operating
+       system at 10.2 GB. The bottom-up run, ``make synth-hier``, synthesizes
+       each unit alone and then links and times the whole netlist
+       (``syn/README.rst`` section 2.1). It has not run to the end: seven
+       unit netlists and the glue are built, ``ncv_ialu`` was stopped by the
+       operating system at 4.3 GB in its technology mapping, and
+       ``ncv_perm``, ``ncv_fpu`` and ``ncv_mem`` had not finished on a
+       loaded machine (section 6.4). The paths between units have therefore
+       not all been timed. Among six finished units, ``ncv_issue`` to
+       ``ncv_vrf`` misses by 63.2 ps at WC.
    * - Full-design layout
      - Only ``ncv_ras`` has been laid out (``make pnr UNIT=ncv_ras``). The
        units past 40,000 cells accept only the default configuration, so
        they cannot yet be laid out at reduced size.
    * - Gate-level checks
-     - The synthesized netlist has not been simulated, and the Icarus run
-       from unknown state is not set up.
+     - Only the ``ncv_ras`` netlist has been simulated (``make gate-ras``).
+       Its unit test passes on the netlist from random initial state with
+       four seeds, and Icarus shows that reset clears every register from
+       unknown state (``syn/README.rst`` section 6.5). No other netlist has
+       been simulated, and no run has used cell or wire delays.
 
 4 Targets
 =========
@@ -114,7 +133,7 @@ measured figure and the make target that measured it.
      - 90.8 %
      - Meets 90 % of 32 B per cycle (``make test``, ``bw_vle64``).
    * - vse64 bandwidth
-     - 94.3 %
+     - 94.1 %
      - Meets 90 % (``make test``, ``bw_vse64``).
    * - Dependent FMA chain
      - 97.6 %
@@ -125,54 +144,56 @@ measured figure and the make target that measured it.
      - Meets 6 cycles with 48 reads outstanding from 24 vle64.v that each
        cross a 128-byte boundary (``make test``, ``kill_latency``).
    * - 48 reads outstanding
-     - 48, 48, 15
+     - 48, 48, 16
      - Met by one vluxei64.v at LMUL 8 (``make test``,
        ``reads_outstanding``) and by 24 vle64.v that each cross a 128-byte
-       boundary (``kill_latency``). A stream of vle64.v at LMUL 2 keeps 15
+       boundary (``kill_latency``). A stream of vle64.v at LMUL 2 keeps 16
        reads outstanding (``reads_outstanding``): a load is one four-beat
        burst, and the 32 free physical registers hold 16 such loads in
        flight, so this stream cannot reach 48 with the bursts of the
        architecture.
    * - Gather
-     - 0.556
-     - Misses 0.75 elements per cycle after two attempts (``make test``,
-       ``gather``). The simple loop, with each index load right before its
-       gather, reaches 0.477. The read-out alone streams 0.918 elements per
-       cycle (``make unit-mem``). At the top, one gather is in the load
-       table at a time, because a load issues only once every beat of its
-       old destination group is written and each gather of the loop writes
-       the destination of the one before. Issuing loads ahead of their old
-       destination, with the old-destination read waiting beat by beat, is
-       the change this needs.
+     - 0.768
+     - Meets 0.75 elements per cycle with the index registers loaded ahead
+       (``make test``, ``gather``). The simple loop, with each index load
+       right before its gather, reaches 0.474, because each gather waits for
+       its index load.
    * - 400 MHz
      - -1,614.3 ps
      - Unit synthesis before placement (``make synth UNIT=<unit>``) misses
-       timing in ``ncv_mem`` by 1,614.3 ps at WC (R channel ID through the
-       read ID lookup and the read-out select into the row count) and meets
-       BC. The B response and the AR path from the channel now meet timing
-       (-2,678.8 ps and -413.5 ps at BC before). Every remaining ``ncv_mem``
-       path below -1,000 ps runs in the load read-out (``syn/README.rst``
-       section 6.2). Synthesized alone, ``ncv_mem_stq`` misses by 681.6 ps
-       on the port-to-port load-hold path and ``ncv_mem_wreng`` by 1,256.8 ps
-       from the drain job through the store record and byte mask into the
-       write ID pool, with the job input taken 750 ps into the cycle.
-       ``ncv_issue`` misses by 320.6 ps on the port-to-port
-       path from the write-back broadcast through the load-store queue
-       selection to the address-unit micro-op, after two rounds of fixes
-       (-454.9 ps before). The full design has not finished synthesis, and
-       only ``ncv_ras`` has been laid out (``syn/README.rst``).
+       timing in ``ncv_mem`` by 1,614.3 ps at WC, measured before the load
+       read-out was restructured (R channel ID through the read ID lookup and
+       the read-out select into the row count) and meets BC. Synthesized
+       alone, the restructured read-out (``make synth UNIT=ncv_mem_readout``)
+       misses by 289.5 ps, from the gather element table through the walk's
+       row readiness into the element flags, where it missed by 1,197.1 ps
+       before. ``ncv_mem`` as a whole has not been synthesized again
+       (``syn/README.rst`` section 6.2). Synthesized alone, ``ncv_mem_wreng``
+       misses by 272.5 ps (store buffer read through the check-bit decode to
+       the RAS event output, port to port) and ``ncv_mem_stq`` by 127.5 ps
+       (data beat input to the poison flags). ``ncv_issue`` misses by
+       176.9 ps from ``flush_i`` to ``select_rob_id_o``, an output only the
+       unit testbench reads; its paths to the address-unit and permutation
+       micro-ops have 51.9 ps and 1.1 ps left. The bottom-up full-design
+       run (``make synth-hier``) has not finished, so the paths between units
+       are timed only for the six units whose netlists were built, where one
+       path from ``ncv_issue`` into ``ncv_vrf`` misses by 63.2 ps. Only
+       ``ncv_ras`` has been laid out (``syn/README.rst``).
    * - Mutants
      - 29 of 30 killed
      - Meets the target (``make mutants``, in CI). Row 25 survives and is
        waived as equivalent by argument. ``eqy`` proved it on the earlier
        rename stage but fails on 21 of 1,599 partitions of the present one.
    * - Coverage
-     - 89.9 % lines, 91.7 % branches
-     - Misses 90 % of lines (``make coverage``, top-level suite only, failing
-       tests not merged, measured before the strided, gather and FP reduction
-       tests were added). ``make coverage`` exits non-zero on the miss, so it
-       is not part of CI yet. Four of the six corner-case cover points of the
-       verification plan are not reached.
+     - 99.8 % lines, 98.1 % branches
+     - Meets 90 % of each (``make coverage``, top-level suite only, failing
+       tests not merged). 78 of 82 simulator tests were merged, and every
+       cover point of the verification plan is hit. Every exclusion in
+       ``dv/coverage/exclusions.tsv`` carries its reason. The test phase took
+       365 s at three jobs. The instrumented build took 25.5 minutes with
+       three compile jobs on a machine loaded by other builds, so a full run
+       under 25 minutes at four jobs has not been shown, and ``make
+       coverage`` is not yet part of CI.
 
 5 Weaknesses
 ============

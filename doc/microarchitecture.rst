@@ -152,7 +152,9 @@ each beat only when its scoreboard bit is set, so a consumer never overtakes a
 stalled producer. The permutation unit and the address unit read out of
 element order, so their entries wait until every source beat is written. A
 store leaves the queue on its address operands, and the store-data sequencer
-reads its data beat by beat as the data is written.
+reads its data beat by beat as the data is written. A load leaves the queue
+without waiting for its old destination, which the memory unit reads beat by
+beat once the scoreboard has each beat (section 9.2).
 
 A load can wait without bound behind an older store that waits for commit,
 and every instruction that chains on it, directly or through other chained
@@ -162,6 +164,9 @@ for the same pipe still waits in the queue, because otherwise it could hold
 the sequencer that the store's older instruction needs. A dependent chain
 loses nothing by this rule, because the older members of the chain have left
 the queue when the younger one is selected.
+The rule judges a source as written on the stored scoreboard bits only, so a
+source whose last beat is broadcast in the cycle of the check counts as
+incomplete for one more cycle.
 
 4.2 Element groups
 ------------------
@@ -618,10 +623,11 @@ destination beat at cycle n when the read-out is waiting for it.
        driven (held in the AR register while ARREADY is low)
    * - Buffer write and select
      - n
-     - SECDED encode and row write. The row counts as filled (or in error on
-       SLVERR or DECERR) in this cycle, so the read-out selects the
-       destination beat, reads both buffer banks and finds its bytes and
-       faults.
+     - SECDED encode and row write. The row of the beat is compared with
+       the rows the read-out waits for, so the read-out selects the
+       destination beat in this cycle, reads both buffer banks and finds its
+       bytes and faults. A beat with SLVERR or DECERR is selected one cycle
+       later.
    * - Align
      - n + 1
      - SECDED decode, funnel shift by the base offset, merge with the old
@@ -637,18 +643,37 @@ The load buffer holds 64 rows of 288 bits in two banks of 32 rows, even rows
 in one bank and odd rows in the other. Each bank is seven fakeregfile_32x46
 columns. A macro read of a row written on the same edge returns the old
 contents, so a register holds the beat written in the cycle and replaces the
-read data of that row. The R channel ID lookup therefore sits in front of the
-read-out select, which is a timing path to check in synthesis. A destination beat
-whose data starts at a nonzero base offset spans two rows, which the read-out
-reads in one cycle. Rows form a ring. The address unit allocates from the
-tail, and the read-out frees every row it has passed. A flush returns the tail
-to the end of the rows of the surviving loads.
+read data of that row. A destination beat whose data starts at a nonzero base
+offset spans two rows, which the read-out reads in one cycle.
+
+The row states (pending, filled, in error) are registered, and the read-out
+selects from them. The R channel reaches the select only through the row of
+the beat in flight, looked up by ID and compared with the one or two rows of
+the beat the read-out waits for. The byte selection and the fault search use
+the registered error state alone, so an R beat in error is selected one cycle
+after it arrives. The gather stage uses the registered states alone, so a
+strided, indexed or segment element is taken at the earliest one cycle after
+its last piece arrives.
+
+Rows form a ring. The address unit allocates from the tail, and the read-out
+frees every row it has passed. A row keeps its state until it is allocated
+again, so the read-out treats a row of the head load as ready only once the
+load has taken it. The ring is kept as two counts modulo 128, rows taken and
+rows freed, whose difference is the occupancy. Each load table entry records
+the taken count at its header, so a flush returns the tail to that count of
+the oldest flushed load. A flush of the head load also returns the rows the
+head has freed, which leaves the ring empty.
 
 The load table holds one entry per load from its header to its last
 destination beat. It has 32 entries, one per ROB entry, so a header never
 finds it full. Masks (512 bits each) sit in a side table of 8 entries that
 only masked loads use, so a ninth masked load in the table waits at its
-header. Strided loads and gathers are assembled one element per cycle from
+header. The record and mask of the head load are copied into registers when
+the load becomes the head, so the read-out does not go through a table
+lookup. The flush search marks the hit entries and takes the one whose older
+neighbour is not hit, without a priority chain over the table. The hold on
+the pieces of a gather (see below) is registered from the table state of the
+next cycle, and a load that leaves counts for one more cycle. Strided loads and gathers are assembled one element per cycle from
 their single-beat rows by a gather stage in front of the merge. The stage
 walks up to one beat ahead of the read-out and places elements in two beat
 registers, one for even and one for odd beats. The elements of beat k + 1 are
@@ -763,6 +788,19 @@ byte in that row as a load access fault. A fault-only-first load with a fault
 past element 0 reports a trimmed vl instead. A poisoned word in a loaded
 element completes the load with cause 19 at that element.
 
+A load leaves the issue queue without waiting for its old destination, which
+lets a gather enter the load table behind the gather that writes its old
+group. The reader takes each old beat only once the issue scoreboard has it
+stored, one cycle after its write-back broadcast, and places the read in a
+request register. The queue room is tested as that register fires, which
+keeps one beat per cycle with four entries. The producer of an old
+destination is older than the load. A flush that discards the producer
+therefore discards the load as well, and a producer that is itself a load is
+ahead in the load table and is read out first. A waiting load never holds a
+table entry or buffer row that its producer needs. A read of a beat that is
+not stored stops the simulation in the assertion ``a_old_read_written`` of
+``ncv_mem_ldold``.
+
 The load path is built from the following blocks.
 
 .. list-table:: Load path blocks
@@ -820,6 +858,10 @@ The following table lists the store buffers.
      - 2 entries
      - Address queue entries of committed stores on their way to the write
        engine
+   * - Job register
+     - 1 entry
+     - The drain job waiting for a write ID, with its store's record, write
+       limit, data base and region mask
    * - W job queue
      - 4 entries
      - Bursts whose AW has been issued, each with a copy of its store's
@@ -921,6 +963,14 @@ same-ID ordering keeps overlapping writes in program and element order. A
 write that overlaps writes on two IDs waits until one of them remains. A
 write that overlaps nothing takes a free ID.
 
+The write engine registers each drain job before the pool sees it, together
+with its store's record, write limit, data base and the byte mask of its
+region, so the pool compares registered values only. These stay fixed from
+commit until the store's last W beat. While a job waits in the register, its
+store is reported W busy to the store table. The drain has already passed
+the store by then, and the store's data beats and slot would otherwise be
+freed under the waiting job.
+
 An ordered scatter sends its pieces in element order, and the drain issues
 them in queue order, so two pieces of one store that meet at one address go
 out on one ID, the later after the earlier. The pool records a write in the
@@ -949,7 +999,9 @@ request arrives.
 The comparison with the store ranges is kept off the AR port. While no store
 in the table has a range, a load request goes out without it. While one has, a
 load request is compared in its first cycle on the channel, and the result is
-registered and used in the next. A request waiting on the channel stays
+registered in the store table and used in the next. A load burst never
+crosses a 128-byte boundary, so its last block is formed from its first
+without a carry out of the two low bits. A request waiting on the channel stays
 unchanged unless a flush comes, which restarts the check, and the table can
 only release ranges in that time. A load stream without stores in flight
 therefore keeps the loop of section 9.7, and a load behind a store in flight
@@ -1013,7 +1065,10 @@ d = 5 and a = 3. The following table places each cycle of the loop.
 The memory engines own cycles 1 to 3 of d, the load status of cycle 4 and the
 AR of a. A buffer read after the row is marked filled, or an AR register
 behind the channel register, would each add a cycle to the loop, which is why
-neither is there. No stage may be added on this path.
+neither is there. No stage may be added on this path. A read-out that selected from the
+registered row states alone took 572 cycles in ``bw_vle64`` (89.5 %), which
+is why the row of the R beat in flight is compared in its own cycle
+(section 9.2).
 
 The following table gives the measured stream figures.
 
@@ -1029,15 +1084,15 @@ The following table gives the measured stream figures.
      - ``make unit-mem``
    * - vlse64 at LMUL 8, 1024 elements at a 64-byte stride, memory engines
        alone
-     - 1116 cycles
+     - 1117 cycles
      - ``make unit-mem``
    * - vluxei64 at LMUL 8, 1024 elements over 1 MiB, memory engines alone
-     - 1116 cycles
+     - 1117 cycles
      - ``make unit-mem``
    * - vle64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last VRF
        write
      - 564 cycles, 90.8 % of 32 B per cycle
      - ``make test`` (``bw_vle64``)
    * - vse64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last W beat
-     - 543 cycles, 94.3 % of 32 B per cycle
+     - 544 cycles, 94.1 % of 32 B per cycle
      - ``make test`` (``bw_vse64``)

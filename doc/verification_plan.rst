@@ -205,6 +205,26 @@ checks. Rows that differ only in the seed share a line.
    * - ``ras_collisions``
      - Corrected and uncorrectable lanes in one beat, and more than seven
        errors of one class in one cycle from the four banks
+   * - ``fp_special_s1``, ``fp_special_s2``, ``fp_special_s5``
+     - Every FP convert, square root, reciprocal and square-root estimates,
+       class, divides, ``vfmerge``, FP scalar moves and slides, and ordered
+       and unordered sums, on zeros, infinities, NaNs, subnormals, ties and
+       integer limits in all five rounding modes
+   * - ``store_load_order_s1``
+     - 288 cases of an older store (unit-stride segment, indexed segment,
+       strided, unit-stride) followed by an overlapping younger load of
+       another form, with 0 to 6 instructions between, slow writes and fast
+       reads, every destination checked
+   * - ``gather_index_widths_s1``
+     - 200 plain and segment gathers, ordered and unordered, with index
+       widths mostly wider than SEW at every LMUL, half of them masked
+   * - ``int_extend_s1``
+     - ``vzext`` and ``vsext`` by 2, 4 and 8 at every SEW and LMUL with
+       overlapping registers, and ``vmsbf``, ``vmsof``, ``vmsif``, ``viota``
+       and ``vid``
+   * - ``ras_log``
+     - Misaligned register accesses, ``LOG_ADDR_HI`` and a saturated
+       ``WR_ERR`` counter after a store answered with SLVERR above 4 GiB
    * - ``r2_kill_producer``
      - Wrong-path multiply, divide, FP divide and load at LMUL 8 killed in
        flight while a correct-path load and a chained add take their
@@ -344,9 +364,8 @@ one. A case counts as covered only when a passing test reaches it.
      - Covered
    * - Double-bit error in a source of a chained instruction
      - ``secded_double``, ``secded_fma``
-     - Covered by ``secded_double``, which checks from the selection events
+     - Covered. ``secded_double`` also checks from the selection events
        that the consumer leaves its queue before its producer completes.
-       ``secded_fma`` fails on the vstart of its completion.
    * - Tail and mask policies at LMUL 8
      - ``policy_lmul8``, ``mem_matrix_strided_s1``,
        ``mem_matrix_indexed_s1``

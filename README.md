@@ -68,15 +68,15 @@ target that produced it.
 | Result | Figure | Target | Make target |
 |---|---|---|---|
 | vle64 at LMUL 8 over 16 KiB, 40-cycle memory | 90.8 % of 32 B per cycle | 90 % | `make test` (`bw_vle64`) |
-| vse64 at LMUL 8 over 16 KiB, 40-cycle memory | 94.3 % of 32 B per cycle | 90 % | `make test` (`bw_vse64`) |
+| vse64 at LMUL 8 over 16 KiB, 40-cycle memory | 94.1 % of 32 B per cycle | 90 % | `make test` (`bw_vse64`) |
 | Dependent vfmacc.vv chain at LMUL 8 | 97.6 % of four FP64 FMAs per cycle | 90 % | `make test` (`fma_chain`) |
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
-| vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.556 elements per cycle | 0.75 elements per cycle | `make test` (`gather`) |
-| Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 15 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing, `ncv_mem` misses by 1,614.3 ps (R channel ID through the load read-out select into the row count) and `ncv_issue` by 320.6 ps (write-back broadcast to the address-unit micro-op, port to port) | 0 ps | `make synth UNIT=<unit>` |
+| vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
+| Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
+| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing. `ncv_mem` missed by 1,614.3 ps before its load read-out was restructured, and the read-out alone now misses by 289.5 ps. `ncv_issue` misses by 176.9 ps on a port-to-port path to an output only its testbench reads | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 29 of 30, row 25 waived as equivalent (argued, not proved on the present rename stage) | 30, at most two waived | `make mutants` |
-| Line and branch coverage of the top-level suite | 89.9 % lines, 91.7 % branches, measured before the strided, gather and FP reduction tests were added | 90 % | `make coverage` |
+| Line and branch coverage of the top-level suite | 99.8 % lines, 98.1 % branches | 90 % | `make coverage` |
 | Layout of `ncv_ras` | routed, 0 DRC, setup 594 / 896 ps and hold 33 / 17 ps at WC / BC | no negative slack | `make pnr UNIT=ncv_ras` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
@@ -107,4 +107,6 @@ runs the SymbiYosys proofs in `formal/`, and `make mutants` applies each
 deliberate test bug of `dv/mutants/table.tsv` to a copy of the RTL and runs
 its test. `make model` runs the Murphi models, `make coverage` measures line
 and branch coverage of the top-level suite, and `make synth` and `make pnr`
-run the implementation flow. These four do not run in CI.
+run the implementation flow (`make synth-hier` synthesizes the units one at
+a time and times the linked netlist, and `make gate-ras` simulates the
+`ncv_ras` netlist). These do not run in CI.
