@@ -45,6 +45,8 @@ def data_name(args):
     trace = plusarg(args, "trace")
     if trace:
         name += "_" + os.path.basename(trace)
+    if re.search(r"\+w_after_aw\b", args):
+        name += "_waw"
     return name + "_s" + (plusarg(args, "seed") or "1")
 
 

@@ -37,17 +37,6 @@ constexpr uint64_t kStream      = 0xa0000000ull;       // bandwidth streams, one
 constexpr uint64_t kHuge        = 0x100000000ull;      // 32 KiB used of one 1 GiB page
 constexpr uint64_t kHugePhys    = 0x8000000000ull;
 
-ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
-                  bool vma = false, uint64_t rs1 = 0, uint64_t rs2 = 0) {
-  ncv::Request r;
-  r.insn  = insn;
-  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
-  r.vl    = vl;
-  r.rs1   = rs1;
-  r.rs2   = rs2;
-  return r;
-}
-
 void standard_map(Harness &h) {
   h.pages.map(kData, kDataPhys, kDataBytes, PAGE_4K);
   h.pages.map(kInit, kInit, 8192, PAGE_4K);
@@ -446,7 +435,6 @@ bool test_random_fp(Harness &h) {
   dump_registers_scalar(h);
   return finish(h);
 }
-
 
 // Runs the program and fails unless every committed access executed and
 // each of the forms named did

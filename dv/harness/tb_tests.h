@@ -5,10 +5,13 @@
 
 #pragma once
 
+#include <cstdint>
 #include <functional>
 #include <map>
 #include <string>
 #include <vector>
+
+#include "ncv_model.h"
 
 namespace tb {
 
@@ -17,6 +20,18 @@ class Harness;
 using TestFunction = std::function<bool(Harness &)>;
 
 const std::map<std::string, TestFunction> &tests();
+
+// Model request for one instruction word
+inline ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
+                         bool vma = false, uint64_t rs1 = 0, uint64_t rs2 = 0) {
+  ncv::Request r;
+  r.insn  = insn;
+  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
+  r.vl    = vl;
+  r.rs1   = rs1;
+  r.rs2   = rs2;
+  return r;
+}
 
 // Target tests of tb_perf.cpp
 bool test_fma_chain(Harness &h);

@@ -61,16 +61,6 @@ constexpr unsigned kVfunary1     = 0x13;
 constexpr unsigned kVfmul        = 0x24;
 constexpr unsigned kVfmacc       = 0x2c;
 
-ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
-                  bool vma = false, uint64_t rs1 = 0) {
-  ncv::Request r;
-  r.insn  = insn;
-  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
-  r.vl    = vl;
-  r.rs1   = rs1;
-  return r;
-}
-
 // Whole-group store of an aligned group, so the final memory compare checks it
 ncv::Request store_group(unsigned reg, unsigned regs, uint64_t address) {
   return make(store_whole(reg, 10, regs), 64, 0, 0, false, false, address);

@@ -109,16 +109,6 @@ uint64_t special_scalar(Rng &rng, unsigned sew) {
 // Program helpers
 // ----------------------------------------------------------------------------
 
-ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
-                  bool vma = false, uint64_t rs1 = 0) {
-  ncv::Request r;
-  r.insn  = insn;
-  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
-  r.vl    = vl;
-  r.rs1   = rs1;
-  return r;
-}
-
 // Every register through vmv.v.x and eight vslide1down.vx, one element each
 void init_registers_special(Harness &h) {
   for (unsigned reg = 0; reg < 32; reg++) {

@@ -42,17 +42,6 @@ constexpr uint64_t kCases      = 0xd0000000ull;   // 32 KiB per fault case
 constexpr uint64_t kCaseBytes  = 0x8000;
 constexpr uint64_t kCasesPhys  = 0x2000000000ull;
 
-ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
-                  bool vma = false, uint64_t rs1 = 0, uint64_t rs2 = 0) {
-  ncv::Request r;
-  r.insn  = insn;
-  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
-  r.vl    = vl;
-  r.rs1   = rs1;
-  r.rs2   = rs2;
-  return r;
-}
-
 // The data pages sit on physical pages in shuffled order, with a gap after
 // each, so that a page-crossing element needs both of its translations
 void memory_map(Harness &h) {

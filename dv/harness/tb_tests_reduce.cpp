@@ -37,17 +37,6 @@ constexpr uint64_t kGatherSpan = 0x6000;
 constexpr uint64_t kIndexes    = 0x86000000ull;   // 512 random bytes per gather
 constexpr uint64_t kDumpBytes  = 1ull << 20;
 
-ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, bool vta = false,
-                  bool vma = false, uint64_t rs1 = 0, uint64_t rs2 = 0) {
-  ncv::Request r;
-  r.insn  = insn;
-  r.vtype = ncv::Vtype::make(sew, lmul, vta, vma);
-  r.vl    = vl;
-  r.rs1   = rs1;
-  r.rs2   = rs2;
-  return r;
-}
-
 std::vector<uint8_t> random_bytes(Harness &h, size_t count) {
   std::vector<uint8_t> bytes(count);
   for (auto &byte : bytes) byte = uint8_t(h.rng.next());
