@@ -187,15 +187,12 @@ measured figure and the make target that measured it.
    * - Coverage
      - 99.8 % lines, 98.1 % branches
      - Meets 90 % of each (``make coverage``, top-level suite only, failing
-       tests not merged), measured before the changes to the load hold, the
-       load read-out and the issue wake-up and before 35 swept seeds joined
-       the suite. 78 of 82 simulator tests were merged, and every cover point
-       of the verification plan is hit. Every exclusion in
-       ``dv/coverage/exclusions.tsv`` carries its reason. The test phase took
-       365 s at three jobs. The instrumented build took 25.5 minutes with
-       three compile jobs on a machine loaded by other builds, so a full run
-       under 25 minutes at four jobs has not been shown, and ``make
-       coverage`` is not yet part of CI.
+       tests not merged). 114 of 116 simulator tests were merged, and every
+       cover point of the verification plan is hit. Every exclusion in
+       ``dv/coverage/exclusions.tsv`` carries its reason. ``make coverage``
+       is not yet part of CI, because the time of a fresh instrumented
+       build on an unloaded machine has not been measured (25.5 minutes with
+       three compile jobs on a loaded one).
 
 5 Weaknesses
 ============
