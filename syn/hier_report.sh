@@ -5,6 +5,20 @@
 # ============================================================================
 set -euo pipefail
 
+# Hashes of the files a unit is built from, as slang resolves them
+sources() {
+  local depfile
+  depfile=$(mktemp)
+  (cd "$2" && slang -q --ignore-unknown-modules -D SYNTHESIS --top "$1" -f rtl/ncv.f \
+    --depfile-trim --Mmodule "$depfile" 2> /dev/null && xargs sha1sum < "$depfile")
+  rm -f "$depfile"
+}
+
+if [[ ${1:-} == --sources ]]; then
+  sources "$2" "$3"
+  exit
+fi
+
 units=$1
 root=$2
 work=$3
@@ -23,17 +37,18 @@ mkdir -p "$logs"
 # Inputs
 # ----------------------------------------------------------------------------
 
-# A unit netlist older than any RTL file was not synthesized from this RTL
+# A unit netlist counts only if every file it was synthesized from is
+# unchanged, so units can be synthesized at different times
 fail=0
 netlists=()
-newest_rtl=$(cd "$root" && ls -t $(grep -E '\.sv$' rtl/ncv.f) | head -1)
 for unit in $units; do
   file=$results/$unit/base/1_2_yosys.v
   if [[ ! -s $file ]]; then
     echo "hier_report: $unit has no netlist, run make synth UNIT=$unit" >&2
     fail=1
-  elif [[ $root/$newest_rtl -nt $file ]]; then
-    echo "hier_report: $unit netlist is older than $newest_rtl" >&2
+  elif ! sources "$unit" "$root" | cmp -s - "$build/$unit.sources"; then
+    echo "hier_report: $unit netlist was synthesized from other RTL" >&2
+    sources "$unit" "$root" | diff - "$build/$unit.sources" >&2 || true
     fail=1
   fi
   netlists+=("$file")

@@ -33,6 +33,10 @@ ORFS          = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 FLOW_NAME     = $(1)$(if $(2),_reduced)
 SYN_LOGS      = $(SYN_WORK)/logs/asap7/$(call FLOW_NAME,$(1),$(2))/base
 
+# Source files of a unit with their hashes, written before each run so that
+# the linked run can tell a netlist synthesized from other RTL
+SYN_SOURCES   = bash $(SYN_ROOT)/syn/hier_report.sh --sources $(1) $(SYN_ROOT)
+
 # ----------------------------------------------------------------------------
 # Synthesis and timing
 # ----------------------------------------------------------------------------
@@ -46,6 +50,8 @@ syn-tools:
 	done
 
 synth: syn-tools
+	mkdir -p $(SYN_BUILD)
+	$(call SYN_SOURCES,$(UNIT)) > $(SYN_BUILD)/$(call FLOW_NAME,$(UNIT),$(NCV_REDUCE)).sources
 	$(call ORFS,$(UNIT),$(NCV_REDUCE)) clean_synth
 	$(call ORFS,$(UNIT),$(NCV_REDUCE)) synth
 	bash $(SYN_ROOT)/syn/synth_report.sh $(UNIT) $(call FLOW_NAME,$(UNIT),$(NCV_REDUCE)) \
