@@ -176,6 +176,41 @@ The following table lists every port of ``ncv_top``.
      - 1
      - Memory idle (section 10)
 
+3.1 Port timing
+---------------
+
+Every port is timed against the rising edge of ``clk_i``, and the budgets
+below apply to every data port, the resets included. The integrator must
+deliver each input and take each output within them. They are the input and
+output delays of ``syn/constraint.sdc``, against which the linked netlist is
+timed (``syn/README.rst``).
+
+.. list-table:: Port timing budgets at 400 MHz
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Budget
+     - Value (ps)
+     - Meaning
+   * - Input arrival, latest
+     - 750
+     - An input may settle up to 750 ps after the edge.
+   * - Input hold, earliest change
+     - 200
+     - An input holds its value until at least 200 ps after the edge.
+   * - Output required, latest
+     - 750
+     - Every output is settled 750 ps before the next edge.
+   * - Output hold
+     - 50
+     - Every output holds its value until at least 50 ps after the edge.
+   * - Input drive
+     - ``BUFx2_ASAP7_75t_R``
+     - Cell assumed to drive every input
+   * - Output load
+     - 2 fF
+     - Load assumed on every output
+
 4 Dispatch
 ==========
 
