@@ -1,10 +1,11 @@
 // ============================================================================
 // tb_vpi.h
-// VPI access to register file macros and issue events
+// VPI access to storage macros and issue events
 // ============================================================================
 
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -115,6 +116,108 @@ class VrfMacros {
   }
 
   vpiHandle memories_[4][kLanes][2] = {};
+};
+
+// ----------------------------------------------------------------------------
+// Load and store buffer rows
+// ----------------------------------------------------------------------------
+
+// A buffer row is 288 bits over seven fakeregfile_32x46 columns of one of two
+// banks. Even rows sit in bank 0 and odd rows in bank 1, at macro row
+// row / 2. Column c holds row bits 46c to 46c + 45. Where a word's data bits
+// lie in the row is found by content, so the tests take no layout for granted.
+class BufferMacros {
+ public:
+  static constexpr unsigned kBanks       = 2;
+  static constexpr unsigned kColumns     = 7;
+  static constexpr unsigned kColumnBits  = 46;
+  static constexpr unsigned kRowBits     = kColumns * kColumnBits;
+  static constexpr unsigned kRows        = 64;
+
+  using Bits = std::vector<uint64_t>;  // row bits, least significant first
+
+  // prefix names the owner of the two banks, e.g. "u_top.u_mem.u_rdeng"
+  std::string open(const std::string &prefix) {
+    for (unsigned bank = 0; bank < kBanks; bank++)
+      for (unsigned column = 0; column < kColumns; column++) {
+        std::string macro = prefix + ".gen_bank[" + std::to_string(bank) +
+                            "].u_ram.gen_bank[0].gen_column[" + std::to_string(column) +
+                            "].gen_32x46.u_macro.";
+        Port &port = ports_[bank][column];
+        port.mem   = vpi_find(macro + "mem");
+        port.wen   = vpi_find(macro + "wen_in");
+        port.waddr = vpi_find(macro + "waddr_in");
+        port.ren   = vpi_find(macro + "ren_in");
+        port.raddr = vpi_find(macro + "raddr_in");
+        if (!port.mem || !port.wen || !port.waddr || !port.ren || !port.raddr)
+          return "no VPI handle for the ports or array of " + macro;
+      }
+    return "";
+  }
+
+  Bits read(unsigned row) const {
+    Bits bits((kRowBits + 63) / 64, 0);
+    for (unsigned column = 0; column < kColumns; column++) {
+      uint64_t value = vpi_read(row_handle(row, column), kColumnBits)[0];
+      for (unsigned k = 0; k < kColumnBits; k++)
+        if ((value >> k) & 1) set(bits, column * kColumnBits + k);
+    }
+    return bits;
+  }
+
+  // Inverts one stored bit, 0 to kRowBits - 1
+  void flip(unsigned row, unsigned bit) {
+    vpiHandle h     = row_handle(row, bit / kColumnBits);
+    uint64_t  value = vpi_read(h, kColumnBits)[0] ^ (1ull << (bit % kColumnBits));
+    vpi_write(h, {value}, kColumnBits);
+  }
+
+  // Rows that any column writes or reads at the coming clock edge, sampled
+  // with the inputs of the cycle applied
+  std::vector<unsigned> writes() const { return events(true); }
+  std::vector<unsigned> reads() const { return events(false); }
+
+  // Bit offsets in bits where a 64-bit value starts
+  static std::vector<unsigned> find(const Bits &bits, uint64_t value) {
+    std::vector<unsigned> found;
+    for (unsigned offset = 0; offset + 64 <= kRowBits; offset++) {
+      uint64_t word = 0;
+      for (unsigned k = 0; k < 64; k++) word |= uint64_t(get(bits, offset + k)) << k;
+      if (word == value) found.push_back(offset);
+    }
+    return found;
+  }
+
+ private:
+  struct Port {
+    vpiHandle mem   = nullptr;
+    vpiHandle wen   = nullptr;
+    vpiHandle waddr = nullptr;
+    vpiHandle ren   = nullptr;
+    vpiHandle raddr = nullptr;
+  };
+
+  static bool get(const Bits &bits, unsigned bit) { return (bits[bit / 64] >> (bit % 64)) & 1; }
+  static void set(Bits &bits, unsigned bit) { bits[bit / 64] |= 1ull << (bit % 64); }
+
+  vpiHandle row_handle(unsigned row, unsigned column) const {
+    return vpi_handle_by_index(ports_[row % kBanks][column].mem, PLI_INT32(row / kBanks));
+  }
+
+  std::vector<unsigned> events(bool write) const {
+    std::vector<unsigned> rows;
+    for (unsigned bank = 0; bank < kBanks; bank++)
+      for (unsigned column = 0; column < kColumns; column++) {
+        const Port &port = ports_[bank][column];
+        if (!vpi_read(write ? port.wen : port.ren, 1)[0]) continue;
+        unsigned address = unsigned(vpi_read(write ? port.waddr : port.raddr, 5)[0]);
+        unsigned row     = address * kBanks + bank;
+        if (std::find(rows.begin(), rows.end(), row) == rows.end()) rows.push_back(row);
+      }
+    return rows;
+  }
+
+  Port ports_[kBanks][kColumns] = {};
 };
 
 // ----------------------------------------------------------------------------

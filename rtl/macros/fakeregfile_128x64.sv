@@ -5,20 +5,21 @@
 
 module fakeregfile_128x64 (
     input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
+    input  logic        ren_in  /*verilator public_flat_rd*/,
+    input  logic [ 6:0] raddr_in  /*verilator public_flat_rd*/,
     output logic [63:0] rdata_out,
     input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in
+    input  logic        wen_in  /*verilator public_flat_rd*/,
+    input  logic [ 6:0] waddr_in  /*verilator public_flat_rd*/,
+    input  logic [63:0] wdata_in  /*verilator public_flat_rd*/,
+    input  logic [63:0] wmask_in                                 /*verilator public_flat_rd*/
 );
 
   localparam int unsigned Rows = 128;
   localparam int unsigned Bits = 64;
 
-  // The testbench flips stored bits through VPI, so the array stays public.
+  // The testbench watches both ports and flips stored bits through VPI, so
+  // the ports and the array stay public.
   logic [Bits-1:0] mem[Rows]  /*verilator public_flat_rw*/;
 
   // --------------------------------------------------------------------------

@@ -5,20 +5,21 @@
 
 module fakeregfile_32x46 (
     input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 4:0] raddr_in,
+    input  logic        ren_in  /*verilator public_flat_rd*/,
+    input  logic [ 4:0] raddr_in  /*verilator public_flat_rd*/,
     output logic [45:0] rdata_out,
     input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 4:0] waddr_in,
-    input  logic [45:0] wdata_in,
-    input  logic [45:0] wmask_in
+    input  logic        wen_in  /*verilator public_flat_rd*/,
+    input  logic [ 4:0] waddr_in  /*verilator public_flat_rd*/,
+    input  logic [45:0] wdata_in  /*verilator public_flat_rd*/,
+    input  logic [45:0] wmask_in                                 /*verilator public_flat_rd*/
 );
 
   localparam int unsigned Rows = 32;
   localparam int unsigned Bits = 46;
 
-  // The testbench flips stored bits through VPI, so the array stays public.
+  // The testbench watches both ports and flips stored bits through VPI, so
+  // the ports and the array stay public.
   logic [Bits-1:0] mem[Rows]  /*verilator public_flat_rw*/;
 
   // --------------------------------------------------------------------------
