@@ -109,8 +109,16 @@ Harness::Harness(int argc, char **argv, uint64_t seed)
     else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
     else if (std::strcmp(argv[k], "+resolve_commit_same") == 0) resolve_commit_same = true;
   top_.reset(new Vncv_tb(context_.get()));
+  // A strided store through x0 whose segment lies inside one 32-byte block
+  // writes all its elements as one beat, so each byte is expected once, with
+  // the value of any of its elements.
   model_memory.on_write = [this](uint64_t paddr, uint8_t value) {
-    pending_bytes_[paddr].push_back(PendingByte{current_seq_, value, current_unordered_});
+    auto &queue = pending_bytes_[paddr];
+    if (current_merged_ && !queue.empty() && queue.back().seq == current_seq_) {
+      queue.back().merged.push_back(value);
+      return;
+    }
+    queue.push_back(PendingByte{current_seq_, value, current_unordered_, {}});
     pending_byte_count_++;
   };
   // Every input starts at zero, whatever the random initialization. Both
@@ -730,6 +738,10 @@ bool Harness::commit_oldest() {
   ncv::Decoded decoded = ncv::decode(record.request.insn, record.request.vtype, record.request.frm);
   current_seq_         = record.seq;
   current_unordered_   = decoded.kind == ncv::Kind::Store && (decoded.mop == 1 || decoded.mop == 2);
+  uint64_t segment_end = record.request.rs1 + decoded.nf * decoded.eew / 8 - 1;
+  current_merged_      = decoded.kind == ncv::Kind::Store && decoded.mop == 2 &&
+                    ((record.request.insn >> 20) & 31) == 0 &&
+                    record.request.rs1 / kBeat == segment_end / kBeat;
   auto poisoned = record.prog >= 0 ? hw_error_at.find(size_t(record.prog)) : hw_error_at.end();
   if (poisoned != hw_error_at.end()) {
     model.inject_fault_element = int64_t(poisoned->second);
@@ -844,6 +856,29 @@ void Harness::expect_forms_executed(const std::vector<std::string> &forms) {
     std::printf("executed %4u %s\n", entry.second, entry.first.c_str());
 }
 
+void Harness::expect_block_unwritten(uint64_t paddr) {
+  uint64_t block = paddr & ~uint64_t(kBeat - 1);
+  for (uint64_t byte = block; byte < block + kBeat; byte++) {
+    auto it = pending_bytes_.find(byte);
+    if (it == pending_bytes_.end()) continue;
+    auto &queue = it->second;
+    for (auto entry = queue.begin(); entry != queue.end();) {
+      if (entry->seq != current_seq_) {
+        ++entry;
+        continue;
+      }
+      entry = queue.erase(entry);
+      pending_byte_count_--;
+    }
+    if (queue.empty()) {
+      pending_bytes_.erase(it);
+      model_memory.bytes[byte] = phys.read8(byte);
+    } else {
+      model_memory.bytes[byte] = queue.back().value;
+    }
+  }
+}
+
 int Harness::rob_of(size_t prog) const {
   for (const Record &record : records_)
     if (record.prog == int(prog)) return int(record.rob);
@@ -938,13 +973,17 @@ void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint
     auto &queue     = it->second;
     bool  matched   = false;
     bool  unordered = queue.front().unordered;
-    if (queue.front().value == data[k]) {
+    auto  accepts   = [&](const PendingByte &entry) {
+      return entry.value == data[k] ||
+             std::find(entry.merged.begin(), entry.merged.end(), data[k]) != entry.merged.end();
+    };
+    if (accepts(queue.front())) {
       queue.pop_front();
       matched = true;
     } else if (queue.front().unordered) {
       uint64_t seq = queue.front().seq;
       for (auto entry = queue.begin(); entry != queue.end() && entry->seq == seq; ++entry)
-        if (entry->value == data[k]) {
+        if (accepts(*entry)) {
           queue.erase(entry);
           matched = true;
           break;
@@ -1040,6 +1079,7 @@ void Harness::axi_update() {
       std::printf("%8llu W strb %08x last %d\n", (unsigned long long)cycle_, unsigned(top_->w_strb_o),
                   int(top_->w_last_o));
     w_beats_.push_back(beat);
+    w_beats++;
     last_w_cycle = cycle_;
   }
   while (!w_beats_.empty()) {

@@ -170,6 +170,7 @@ class Harness {
   void     fire_branch_events();
   uint64_t last_kill_cycle = 0;
   uint64_t r_beats         = 0;
+  uint64_t w_beats         = 0;
 
   // Prints every dispatch, completion, commit and kill (+verbose)
   bool verbose = false;
@@ -200,6 +201,10 @@ class Harness {
 
   // Committed program instructions by access form
   std::map<std::string, unsigned> forms_executed;
+
+  // The store committed last writes no byte of the 32-byte block at paddr,
+  // as for a W beat sent with every strobe clear. Call from after_commit.
+  void expect_block_unwritten(uint64_t paddr);
 
   // Fails unless at least one access of each form named was committed
   void expect_forms_executed(const std::vector<std::string> &forms);
@@ -289,13 +294,15 @@ class Harness {
 
   // Expected byte writes of committed stores, oldest first, per address
   struct PendingByte {
-    uint64_t seq;
-    uint8_t  value;
-    bool     unordered;
+    uint64_t             seq;
+    uint8_t              value;
+    bool                 unordered;
+    std::vector<uint8_t> merged;  // further values of a strided store through x0
   };
   std::unordered_map<uint64_t, std::deque<PendingByte>> pending_bytes_;
   uint64_t current_seq_      = 0;
   bool     current_unordered_ = false;
+  bool     current_merged_    = false;
   uint64_t pending_byte_count_ = 0;
 
   // MMU state
