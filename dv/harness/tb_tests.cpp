@@ -1587,6 +1587,15 @@ const std::map<std::string, TestFunction> &tests() {
       {"fp_special", test_fp_special},
       {"int_extend", test_int_extend},
       {"ras_log", test_ras_log},
+      {"ldb_single", test_ldb_single},
+      {"ldb_double", test_ldb_double},
+      {"ldb_double_first", test_ldb_double_first},
+      {"stb_single", test_stb_single},
+      {"stb_double", test_stb_double},
+      {"ldb_two_classes", test_ldb_two_classes},
+      {"buffer_collisions", test_buffer_collisions},
+      {"stride_x0", test_stride_x0},
+      {"fault_first_trim", test_fault_first_trim},
   };
   return registry;
 }

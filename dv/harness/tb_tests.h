@@ -71,6 +71,17 @@ bool test_ras_log(Harness &h);
 bool test_store_load_order(Harness &h);
 bool test_gather_index_widths(Harness &h);
 
+// Buffer bit flips, x0 strides and trimmed vl of tb_tests_ras.cpp
+bool test_ldb_single(Harness &h);
+bool test_ldb_double(Harness &h);
+bool test_ldb_double_first(Harness &h);
+bool test_stb_single(Harness &h);
+bool test_stb_double(Harness &h);
+bool test_ldb_two_classes(Harness &h);
+bool test_buffer_collisions(Harness &h);
+bool test_stride_x0(Harness &h);
+bool test_fault_first_trim(Harness &h);
+
 // Every load and store form of the V extension, as the harness names them
 inline const std::vector<std::string> kEveryForm = {
     "unit-stride load",

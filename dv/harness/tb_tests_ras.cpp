@@ -1,0 +1,958 @@
+// ============================================================================
+// tb_tests_ras.cpp
+// Buffer bit flips, x0 strides and trimmed vl
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "ncv_encode.h"
+#include "ncv_ras_regs.h"
+#include "tb_harness.h"
+#include "tb_tests.h"
+#include "tb_vpi.h"
+
+namespace tb {
+
+using namespace ncv::enc;
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Address map
+// ----------------------------------------------------------------------------
+
+constexpr uint64_t kData      = 0x80000000ull;  // 64 KiB of operands
+constexpr uint64_t kDataPhys  = 0x1280000000ull;
+constexpr uint64_t kDataBytes = 64 * 1024;
+constexpr uint64_t kInit      = 0x81000000ull;  // register images
+constexpr uint64_t kInitBytes = 0x10000;
+constexpr uint64_t kMasks     = 0x81010000ull;  // mask bytes, never stored to
+constexpr uint64_t kMaskBytes = 0x4000;
+constexpr uint64_t kDump      = 0x98000000ull;  // register dumps
+constexpr uint64_t kDumpBytes = 1ull << 20;
+constexpr uint64_t kTrim      = 0xc0000000ull;  // page pairs of the trim cases
+constexpr uint64_t kTrimPhys  = 0x3000000000ull;
+constexpr unsigned kTrimPairs = 128;
+
+constexpr uint64_t kPage  = 4096;
+constexpr uint64_t kBlock = 32;
+
+const char *const kLoadBuffer  = "u_top.u_mem.u_rdeng";
+const char *const kStoreBuffer = "u_top.u_mem.u_stq";
+
+// The held-back read answers after this many cycles, well inside the first
+// watchdog epoch (WDOG_LIMIT 0x100 ticks of 16 cycles at reset)
+constexpr unsigned kHoldCycles = 400;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+std::vector<uint8_t> random_bytes(Rng &rng, size_t count) {
+  std::vector<uint8_t> bytes(count);
+  for (auto &byte : bytes) byte = uint8_t(rng.next());
+  return bytes;
+}
+
+uint64_t little_endian(const uint8_t *bytes, unsigned count) {
+  uint64_t value = 0;
+  for (unsigned k = 0; k < count; k++) value |= uint64_t(bytes[k]) << (8 * k);
+  return value;
+}
+
+bool mask_bit(const std::vector<uint8_t> &mask, unsigned element) {
+  return (mask[element / 8] >> (element % 8)) & 1;
+}
+
+// ----------------------------------------------------------------------------
+// Testbench state
+// ----------------------------------------------------------------------------
+
+// Memory images and register contents that the tests need to locate words
+class Bench {
+ public:
+  explicit Bench(Harness &h) : h_(h) {}
+
+  std::vector<uint8_t> data;
+  std::vector<uint8_t> masks;
+
+  static uint64_t physical(uint64_t vaddr) { return kDataPhys + (vaddr - kData); }
+
+  bool open(BufferMacros &buffer, const char *owner) {
+    std::string error = buffer.open(owner);
+    if (!error.empty()) h_.checker.fail(0, error);
+    return error.empty();
+  }
+
+  // Maps and fills memory, resets, enables every interrupt and loads every
+  // register from a random image
+  bool start() {
+    h_.pages.map(kData, kDataPhys, kDataBytes, PAGE_4K);
+    h_.pages.map(kInit, kInit, kInitBytes + kMaskBytes, PAGE_4K);
+    h_.pages.map(kDump, kDump, kDumpBytes, PAGE_4K);
+    data = random_bytes(h_.rng, kDataBytes);
+    h_.preload(kData, data);
+    masks = random_bytes(h_.rng, kMaskBytes);
+    h_.preload(kMasks, masks);
+
+    h_.reset(8, true);
+    h_.checker.expect(h_.wait_ready(200), h_.cycle(), "dispatch ready after reset");
+    h_.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, NCV_RAS_CLASS_MASK);
+    for (unsigned reg = 0; reg < 32; reg += 8) load_group(reg, 8);
+    h_.run_until_done();
+    return !h_.checker.failed();
+  }
+
+  // Whole-register load of a fresh random image
+  void load_group(unsigned reg, unsigned regs) {
+    h_.checker.expect(next_image_ + 64 * regs <= kInit + kInitBytes, 0,
+                      "register images exhausted");
+    std::vector<uint8_t> image = random_bytes(h_.rng, 64 * regs);
+    h_.preload(next_image_, image);
+    for (unsigned k = 0; k < regs; k++)
+      registers_[reg + k].assign(image.begin() + 64 * k, image.begin() + 64 * (k + 1));
+    h_.program.push_back(
+        {make(load_whole(64, reg, 10, regs), 64, 0, 0, false, false, next_image_)});
+    next_image_ += 64 * regs;
+  }
+
+  // v0 from 64 mask bytes at slot, returned for the expected values
+  std::vector<uint8_t> load_mask(unsigned slot) {
+    uint64_t address = kMasks + 64 * slot;
+    h_.program.push_back({make(load_whole(8, 0, 10, 1), 64, 0, 0, false, false, address)});
+    return std::vector<uint8_t>(masks.begin() + 64 * slot, masks.begin() + 64 * (slot + 1));
+  }
+
+  void dump(unsigned reg, unsigned regs) {
+    for (unsigned k = 0; k < regs; k++) {
+      h_.checker.expect(next_dump_ < kDump + kDumpBytes, 0, "register dump area exhausted");
+      h_.program.push_back({make(store_whole(reg + k, 10, 1), 64, 0, 0, false, false, next_dump_)});
+      next_dump_ += 64;
+    }
+  }
+
+  // Single-beat loads or stores that move the buffer ring on by up to 63
+  // rows, so the words under test land in rows of either bank
+  void advance(bool stores) {
+    unsigned count = unsigned(h_.rng.below(64));
+    for (unsigned k = 0; k < count; k++) {
+      uint64_t address = kData + 0xc000 + kBlock * k;
+      uint32_t insn    = stores ? store(64, 20, 10) : load(64, 20, 10);
+      h_.program.push_back({make(insn, 64, 0, 4, false, false, address)});
+    }
+    h_.run_until_done();
+  }
+
+  uint64_t data_word(uint64_t vaddr) const { return little_endian(&data[vaddr - kData], 8); }
+
+  // Element of a register at SEW bytes from its last whole-register load
+  uint64_t register_element(unsigned reg, unsigned bytes, unsigned element) const {
+    unsigned offset = element * bytes;
+    return little_endian(&registers_.at(reg + offset / 64)[offset % 64], bytes);
+  }
+
+  // Fails unless the host took a trap or trim of program index prog with
+  // cause (0 for a trim) and value, or none at all when cause is kNone
+  static constexpr unsigned kNone = ~0u;
+  void expect_trap(size_t prog, unsigned cause, uint64_t value, const std::string &name) {
+    const Harness::Trap *seen = nullptr;
+    for (const Harness::Trap &trap : h_.traps)
+      if (trap.prog == prog) seen = &trap;
+    std::string what = name + " (program index " + std::to_string(prog) + "): ";
+    if (cause == kNone) {
+      h_.checker.expect(!seen, h_.cycle(), what + "trap or trim where none was expected");
+    } else if (!seen) {
+      h_.checker.fail(h_.cycle(),
+                      what + "no trap or trim, expected " +
+                          (cause ? "cause " + std::to_string(cause) : std::string("a trim")) +
+                          " at " + std::to_string(value));
+    } else {
+      h_.checker.expect(seen->cause == cause && seen->vstart == value, h_.cycle(),
+                        what + "cause " + std::to_string(seen->cause) + " at " +
+                            std::to_string(seen->vstart) + ", expected cause " +
+                            std::to_string(cause) + " at " + std::to_string(value));
+    }
+  }
+
+ private:
+  Harness                                 &h_;
+  uint64_t                                 next_image_ = kInit;
+  uint64_t                                 next_dump_  = kDump;
+  std::map<unsigned, std::vector<uint8_t>> registers_;
+};
+
+// Gives the next read request a latency of kHoldCycles, so the loads behind
+// it keep their rows in the load buffer until it returns
+class HoldBack {
+ public:
+  void arm(Harness &h) {
+    min_latency_      = h.axi.min_latency;
+    max_latency_      = h.axi.max_latency;
+    h.axi.min_latency = kHoldCycles;
+    h.axi.max_latency = kHoldCycles;
+    requests_         = h.ar_count;
+    armed_            = true;
+  }
+
+  // The latency is drawn when AR is taken, after this call in the same cycle
+  void sample(Harness &h) {
+    if (!armed_ || h.ar_count == requests_) return;
+    h.axi.min_latency = min_latency_;
+    h.axi.max_latency = max_latency_;
+    armed_            = false;
+  }
+
+ private:
+  unsigned min_latency_ = 0;
+  unsigned max_latency_ = 0;
+  uint64_t requests_    = 0;
+  bool     armed_       = false;
+};
+
+// ----------------------------------------------------------------------------
+// Bit flips after a buffer write
+// ----------------------------------------------------------------------------
+
+// A word is recognised by its data in the row written at the last edge and is
+// flipped before the next edge. A read at the edge of the write is served
+// without the macro, so only reads from the next edge on see the flip.
+struct FlipTarget {
+  uint64_t              value = 0;
+  std::vector<unsigned> bits;
+  std::string           name;
+
+  bool     flipped     = false;
+  unsigned row         = 0;
+  unsigned offset      = 0;
+  uint64_t cycle       = 0;
+  unsigned reads       = 0;
+  bool     overwritten = false;
+};
+
+class FlipWatch {
+ public:
+  FlipWatch(BufferMacros &buffer, std::vector<FlipTarget> list)
+      : targets(std::move(list)), buffer_(buffer) {}
+
+  std::vector<FlipTarget> targets;
+
+  void sample(Harness &h) {
+    for (FlipTarget &target : targets) {
+      if (target.flipped) continue;
+      std::vector<std::pair<unsigned, unsigned>> found;
+      for (unsigned row : written_)
+        for (unsigned offset : BufferMacros::find(buffer_.read(row), target.value))
+          found.push_back({row, offset});
+      if (found.empty()) continue;
+      h.checker.expect(found.size() == 1, h.cycle(),
+                       target.name + " " + hex(target.value) + " found " +
+                           std::to_string(found.size()) + " times in the rows just written");
+      target.flipped = true;
+      target.row     = found[0].first;
+      target.offset  = found[0].second;
+      target.cycle   = h.cycle();
+      for (unsigned bit : target.bits) buffer_.flip(target.row, target.offset + bit);
+      std::printf("cycle %llu: %s %s in row %u from bit %u, data bits",
+                  (unsigned long long)h.cycle(), target.name.c_str(), hex(target.value).c_str(),
+                  target.row, target.offset);
+      for (unsigned bit : target.bits) std::printf(" %u", bit);
+      std::printf(" flipped\n");
+    }
+
+    std::vector<unsigned> reads  = buffer_.reads();
+    std::vector<unsigned> writes = buffer_.writes();
+    for (FlipTarget &target : targets) {
+      if (!target.flipped) continue;
+      if (std::count(reads.begin(), reads.end(), target.row))
+        target.reads++;
+      else if (!target.reads && std::count(writes.begin(), writes.end(), target.row))
+        target.overwritten = true;
+    }
+    written_ = writes;
+  }
+
+  // True when every word was flipped and then read from the macro
+  bool check(Harness &h) const {
+    bool landed = true;
+    for (const FlipTarget &target : targets) {
+      landed = landed && target.flipped && !target.overwritten && target.reads > 0;
+      h.checker.expect(target.flipped, h.cycle(),
+                       target.name + " " + hex(target.value) + " never written to the buffer");
+      if (!target.flipped) continue;
+      h.checker.expect(!target.overwritten, h.cycle(),
+                       target.name + ": row " + std::to_string(target.row) +
+                           " written again before any read, so the flip was lost");
+      h.checker.expect(target.reads > 0, h.cycle(),
+                       target.name + ": row " + std::to_string(target.row) +
+                           " never read from the macro after the flip");
+    }
+    return landed;
+  }
+
+ private:
+  BufferMacros         &buffer_;
+  std::vector<unsigned> written_;
+};
+
+// Runs the program with the watch, then lets committed stores drain until
+// the interrupt rises
+void run_watched(Harness &h, FlipWatch &watch, HoldBack *hold) {
+  h.on_sample = [&]() {
+    if (hold) hold->sample(h);
+    watch.sample(h);
+  };
+  h.run_until_done();
+  for (unsigned k = 0; k < 3000 && !h.ras_irq(); k++) h.step();
+  for (unsigned k = 0; k < 16; k++) h.step();
+  h.on_sample = nullptr;
+}
+
+// Data bit pairs whose double error has the poison syndrome
+constexpr unsigned kPoisonPairs[8][2] = {{0, 59},  {3, 60},  {9, 61},  {19, 62},
+                                         {34, 63}, {35, 58}, {50, 57}, {55, 56}};
+
+std::vector<unsigned> corrected_bits(Rng &rng) { return {unsigned(rng.below(64))}; }
+
+std::vector<unsigned> uncorrectable_bits(Rng &rng) {
+  for (;;) {
+    unsigned first  = unsigned(rng.below(64));
+    unsigned second = unsigned(rng.below(64));
+    if (first == second) continue;
+    bool poison = false;
+    for (const auto &pair : kPoisonPairs)
+      if ((pair[0] == first && pair[1] == second) || (pair[0] == second && pair[1] == first))
+        poison = true;
+    if (!poison) return {first, second};
+  }
+}
+
+FlipTarget word_target(uint64_t value, std::vector<unsigned> bits, const std::string &name) {
+  FlipTarget flip;
+  flip.value = value;
+  flip.bits  = std::move(bits);
+  flip.name  = name;
+  return flip;
+}
+
+// ----------------------------------------------------------------------------
+// RAS registers
+// ----------------------------------------------------------------------------
+
+unsigned buffer_location(unsigned row, unsigned lane) {
+  return (row << NCV_RAS_LOC_BUF_ROW_SHIFT) | (lane << NCV_RAS_LOC_BUF_LANE_SHIFT);
+}
+
+struct RasExpect {
+  std::map<unsigned, uint32_t> counts;  // every class not listed counts 0
+  unsigned                     logged   = 0;
+  uint32_t                     location = 0;
+  bool                         overflow = false;
+};
+
+// Checks counters, status, log and interrupt, then clears all of them
+void check_ras(Harness &h, const RasExpect &expected, const std::string &what) {
+  for (unsigned k = 0; k < 4; k++) h.step();
+  uint32_t counts[NCV_RAS_NUM_CLASSES];
+  for (unsigned cls = 0; cls < NCV_RAS_NUM_CLASSES; cls++)
+    counts[cls] = h.apb_read(NCV_RAS_COUNT_OFFSET(cls));
+  uint32_t status  = h.apb_read(NCV_RAS_IRQ_STATUS_OFFSET);
+  uint32_t log     = h.apb_read(NCV_RAS_LOG_STATUS_OFFSET);
+  uint32_t loc     = h.apb_read(NCV_RAS_LOG_LOC_OFFSET);
+  uint32_t addr_lo = h.apb_read(NCV_RAS_LOG_ADDR_LO_OFFSET);
+  uint32_t addr_hi = h.apb_read(NCV_RAS_LOG_ADDR_HI_OFFSET);
+  unsigned logged  = (log & NCV_RAS_LOG_CLASS_MASK) >> NCV_RAS_LOG_CLASS_SHIFT;
+  std::printf("%s: counts", what.c_str());
+  for (unsigned cls = 0; cls < NCV_RAS_NUM_CLASSES; cls++) std::printf(" %u", counts[cls]);
+  std::printf(", status %03x, log %03x, loc %04x (expected %04x)\n", status, log, loc,
+              expected.location);
+
+  // Counters and status
+  uint32_t expected_status = 0;
+  for (unsigned cls = 0; cls < NCV_RAS_NUM_CLASSES; cls++) {
+    auto     it    = expected.counts.find(cls);
+    uint32_t count = it == expected.counts.end() ? 0 : it->second;
+    if (count) expected_status |= 1u << cls;
+    h.checker.expect(counts[cls] == count, h.cycle(),
+                     what + ": COUNT" + std::to_string(cls) + " " + std::to_string(counts[cls]) +
+                         ", expected " + std::to_string(count));
+  }
+  h.checker.expect(status == expected_status, h.cycle(),
+                   what + ": IRQ_STATUS " + hex(status) + ", expected " + hex(expected_status));
+  h.checker.expect(h.ras_irq(), h.cycle(), what + ": ras_irq_o low with every class enabled");
+
+  // First-error log
+  h.checker.expect(log & NCV_RAS_LOG_VALID, h.cycle(), what + ": log not valid");
+  h.checker.expect(bool(log & NCV_RAS_LOG_OVERFLOW) == expected.overflow, h.cycle(),
+                   what + ": log OVERFLOW " + std::to_string(bool(log & NCV_RAS_LOG_OVERFLOW)) +
+                       ", expected " + std::to_string(expected.overflow));
+  h.checker.expect(logged == expected.logged, h.cycle(),
+                   what + ": logged class " + std::to_string(logged) + ", expected " +
+                       std::to_string(expected.logged));
+  h.checker.expect(loc == expected.location, h.cycle(),
+                   what + ": LOG_LOC " + hex(loc) + ", expected " + hex(expected.location));
+  h.checker.expect(addr_lo == 0 && addr_hi == 0, h.cycle(), what + ": LOG_ADDR not zero");
+
+  // Clear for the next case
+  for (unsigned cls = 0; cls < NCV_RAS_NUM_CLASSES; cls++)
+    if (counts[cls]) h.apb_write(NCV_RAS_COUNT_OFFSET(cls), 0);
+  h.apb_write(NCV_RAS_IRQ_STATUS_OFFSET, NCV_RAS_CLASS_MASK);
+  h.apb_write(NCV_RAS_LOG_STATUS_OFFSET, NCV_RAS_LOG_VALID);
+  h.step();
+  h.checker.expect(!h.ras_irq(), h.cycle(), what + ": ras_irq_o still high after clearing");
+}
+
+// ----------------------------------------------------------------------------
+// Load buffer
+// ----------------------------------------------------------------------------
+
+// vle64.v v8 waits behind a held-back vle64.v v24 while one word of it is
+// flipped in the load buffer. A single-bit error is corrected and counted as
+// LDB_CE. A double-bit error is counted as LDB_UE and traps the load with
+// cause 19 at the element, and from that element on v8 keeps its old value,
+// as for any load that traps. With first set the load is vle64ff.v and the
+// error lies past element 0, where it must trap as well rather than trim.
+bool load_flip(Harness &h, bool uncorrectable, bool first) {
+  Bench        bench(h);
+  BufferMacros buffer;
+  if (!bench.open(buffer, kLoadBuffer) || !bench.start()) return false;
+  unsigned    cls     = uncorrectable ? NCV_RAS_CLASS_LDB_UE : NCV_RAS_CLASS_LDB_CE;
+  uint64_t    base    = kData + 0x2000;
+  unsigned    element = first ? unsigned(h.rng.range(1, 7)) : unsigned(h.rng.below(8));
+  std::string name =
+      std::string(first ? "vle64ff.v" : "vle64.v") + " element " + std::to_string(element);
+  FlipWatch watch(
+      buffer,
+      {word_target(bench.data_word(base + 8 * element),
+                   uncorrectable ? uncorrectable_bits(h.rng) : corrected_bits(h.rng), name)});
+  HoldBack hold;
+  bench.advance(false);
+  hold.arm(h);
+  h.program.push_back({make(load(64, 24, 10), 64, 0, 8, false, false, kData + 0x1000)});
+  size_t   index = h.program.size();
+  uint32_t insn  = first ? load_ff(64, 8, 10) : load(64, 8, 10);
+  h.program.push_back({make(insn, 64, 0, 8, false, false, base)});
+  if (uncorrectable) {
+    h.hw_error_at[index] = element;
+    std::printf(
+        "expected: cause 19 at element %u, v8 keeps its old value and no poison from there on,"
+        " so its store below completes without a trap\n",
+        element);
+  }
+  bench.dump(8, 1);
+  bench.dump(24, 1);
+  run_watched(h, watch, &hold);
+  if (!watch.check(h)) return false;
+  bench.expect_trap(index, uncorrectable ? ncv::CAUSE_HARDWARE_ERROR : Bench::kNone, element, name);
+  check_ras(h, {{{cls, 1}}, cls, buffer_location(watch.targets[0].row, element % 4), false}, name);
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+}  // namespace
+
+bool test_ldb_single(Harness &h) { return load_flip(h, false, false); }
+bool test_ldb_double(Harness &h) { return load_flip(h, true, false); }
+bool test_ldb_double_first(Harness &h) { return load_flip(h, true, true); }
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Store buffer
+// ----------------------------------------------------------------------------
+
+// One data word of vse64.v v8 is flipped in the store buffer before the
+// store drains. A single-bit error is corrected in memory and counted as
+// STB_CE. A double-bit error is counted as STB_UE and its W beat carries no
+// strobe, so that block of memory keeps its old bytes. The store itself has
+// completed by then and reports nothing. The flipped word is in the last
+// data beat, which only the last W beat reads when the base is aligned.
+bool store_flip(Harness &h, bool uncorrectable) {
+  Bench        bench(h);
+  BufferMacros buffer;
+  if (!bench.open(buffer, kStoreBuffer) || !bench.start()) return false;
+  unsigned cls = uncorrectable ? NCV_RAS_CLASS_STB_UE : NCV_RAS_CLASS_STB_CE;
+
+  uint64_t  base    = kData + 0x3000;
+  unsigned  element = uncorrectable ? 4 + unsigned(h.rng.below(4)) : unsigned(h.rng.below(8));
+  FlipWatch watch(buffer,
+                  {word_target(bench.register_element(8, 8, element),
+                               uncorrectable ? uncorrectable_bits(h.rng) : corrected_bits(h.rng),
+                               "vse64 element " + std::to_string(element))});
+  bench.advance(true);
+  size_t store_index = h.program.size();
+  h.program.push_back({make(store(64, 8, 10), 64, 0, 8, false, false, base)});
+  if (uncorrectable)
+    h.after_commit = [&](size_t prog, const ncv::Completion &) {
+      if (prog == store_index) h.expect_block_unwritten(Bench::physical(base + 8 * element));
+    };
+  run_watched(h, watch, nullptr);
+  h.after_commit = nullptr;
+  if (!watch.check(h)) return false;
+  bench.expect_trap(store_index, Bench::kNone, 0, "vse64.v");
+  check_ras(h, {{{cls, 1}}, cls, buffer_location(watch.targets[0].row, element % 4), false},
+            "vse64.v");
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+}  // namespace
+
+bool test_stb_single(Harness &h) { return store_flip(h, false); }
+bool test_stb_double(Harness &h) { return store_flip(h, true); }
+
+// ----------------------------------------------------------------------------
+// Error collisions in the buffers
+// ----------------------------------------------------------------------------
+
+// Corrected and uncorrectable lanes of one load beat: both classes are
+// counted in one event and LDB_UE is logged
+bool test_ldb_two_classes(Harness &h) {
+  Bench        bench(h);
+  BufferMacros loads;
+  if (!bench.open(loads, kLoadBuffer) || !bench.start()) return false;
+  HoldBack  hold;
+  uint64_t  base      = kData + 0x4000;
+  unsigned  beat      = unsigned(h.rng.below(2));
+  unsigned  corrected = unsigned(h.rng.below(3));
+  unsigned  poisoned  = corrected + 1 + unsigned(h.rng.below(3 - corrected));
+  unsigned  element   = 4 * beat + poisoned;
+  FlipWatch watch(
+      loads, {word_target(bench.data_word(base + 32 * beat + 8 * corrected), corrected_bits(h.rng),
+                          "corrected lane " + std::to_string(corrected)),
+              word_target(bench.data_word(base + 8 * element), uncorrectable_bits(h.rng),
+                          "uncorrectable lane " + std::to_string(poisoned))});
+  bench.advance(false);
+  hold.arm(h);
+  h.program.push_back({make(load(64, 24, 10), 64, 0, 8, false, false, kData + 0x1000)});
+  size_t load_index = h.program.size();
+  h.program.push_back({make(load(64, 8, 10), 64, 0, 8, false, false, base)});
+  h.hw_error_at[load_index] = element;
+  std::printf(
+      "expected: cause 19 at element %u, v8 keeps its old value and no poison from there on,"
+      " so its store below completes without a trap\n",
+      element);
+  bench.dump(8, 1);
+  bench.dump(24, 1);
+  run_watched(h, watch, &hold);
+  if (!watch.check(h)) return false;
+  h.checker.expect(watch.targets[0].row == watch.targets[1].row, h.cycle(),
+                   "the two words of one R beat sit in rows " +
+                       std::to_string(watch.targets[0].row) + " and " +
+                       std::to_string(watch.targets[1].row));
+  bench.expect_trap(load_index, ncv::CAUSE_HARDWARE_ERROR, element, "vle64.v");
+  check_ras(h,
+            {{{NCV_RAS_CLASS_LDB_CE, 1}, {NCV_RAS_CLASS_LDB_UE, 1}},
+             NCV_RAS_CLASS_LDB_UE,
+             buffer_location(watch.targets[1].row, poisoned),
+             true},
+            "load beat with CE and UE lanes");
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+// Five corrected words in one misaligned register beat, eight in one
+// event, and two classes in one store buffer W beat
+bool test_buffer_collisions(Harness &h) {
+  Bench        bench(h);
+  BufferMacros loads;
+  BufferMacros stores;
+  if (!bench.open(loads, kLoadBuffer) || !bench.open(stores, kStoreBuffer) || !bench.start())
+    return false;
+  HoldBack hold;
+
+  // vle32.v at block offset 4: register beat 0 takes its bytes from all four
+  // words of the first row and word 0 of the second, which register beat 1
+  // reads again and must not count again
+  {
+    uint64_t                block = kData + 0x5000;
+    std::vector<FlipTarget> list;
+    for (unsigned word = 0; word < 5; word++)
+      list.push_back(word_target(bench.data_word(block + 8 * word), corrected_bits(h.rng),
+                                 "word " + std::to_string(word)));
+    FlipWatch watch(loads, list);
+    bench.advance(false);
+    hold.arm(h);
+    h.program.push_back({make(load(64, 24, 10), 64, 0, 8, false, false, kData + 0x1800)});
+    h.program.push_back({make(load(32, 16, 10), 32, 0, 16, false, false, block + 4)});
+    bench.dump(16, 1);
+    bench.dump(24, 1);
+    run_watched(h, watch, &hold);
+    if (!watch.check(h)) return false;
+    check_ras(h,
+              {{{NCV_RAS_CLASS_LDB_CE, 5}},
+               NCV_RAS_CLASS_LDB_CE,
+               buffer_location(watch.targets[0].row, 0),
+               true},
+              "five corrected words of one misaligned beat");
+  }
+
+  // vle64.v of one register beat at block offset 8 reads two whole rows,
+  // and every word of both counts, those outside the access included
+  {
+    uint64_t                block = kData + 0x5800;
+    std::vector<FlipTarget> list;
+    for (unsigned word = 0; word < 8; word++)
+      list.push_back(word_target(bench.data_word(block + 8 * word), corrected_bits(h.rng),
+                                 "word " + std::to_string(word)));
+    FlipWatch watch(loads, list);
+    bench.advance(false);
+    hold.arm(h);
+    h.program.push_back({make(load(64, 24, 10), 64, 0, 8, false, false, kData + 0x1000)});
+    h.program.push_back({make(load(64, 16, 10), 64, 0, 4, false, false, block + 8)});
+    bench.dump(16, 1);
+    bench.dump(24, 1);
+    run_watched(h, watch, &hold);
+    if (!watch.check(h)) return false;
+    check_ras(h,
+              {{{NCV_RAS_CLASS_LDB_CE, 8}},
+               NCV_RAS_CLASS_LDB_CE,
+               buffer_location(watch.targets[0].row, 0),
+               true},
+              "eight corrected words of two rows");
+  }
+
+  // Corrected and uncorrectable lanes of the last data beat of a store
+  {
+    uint64_t base      = kData + 0x6000;
+    unsigned corrected = unsigned(h.rng.below(3));
+    unsigned poisoned  = corrected + 1 + unsigned(h.rng.below(3 - corrected));
+    bench.load_group(8, 1);
+    bench.advance(true);
+    FlipWatch watch(
+        stores, {word_target(bench.register_element(8, 8, 4 + corrected), corrected_bits(h.rng),
+                             "corrected lane " + std::to_string(corrected)),
+                 word_target(bench.register_element(8, 8, 4 + poisoned), uncorrectable_bits(h.rng),
+                             "uncorrectable lane " + std::to_string(poisoned))});
+    size_t store_index = h.program.size();
+    h.program.push_back({make(store(64, 8, 10), 64, 0, 8, false, false, base)});
+    h.after_commit = [&](size_t prog, const ncv::Completion &) {
+      if (prog == store_index) h.expect_block_unwritten(Bench::physical(base + kBlock));
+    };
+    run_watched(h, watch, nullptr);
+    h.after_commit = nullptr;
+    if (!watch.check(h)) return false;
+    h.checker.expect(watch.targets[0].row == watch.targets[1].row, h.cycle(),
+                     "the two words of one data beat sit in rows " +
+                         std::to_string(watch.targets[0].row) + " and " +
+                         std::to_string(watch.targets[1].row));
+    check_ras(h,
+              {{{NCV_RAS_CLASS_STB_CE, 1}, {NCV_RAS_CLASS_STB_UE, 1}},
+               NCV_RAS_CLASS_STB_UE,
+               buffer_location(watch.targets[1].row, poisoned),
+               true},
+              "store beat with CE and UE lanes");
+  }
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Strided accesses with rs2 = x0
+// ----------------------------------------------------------------------------
+
+namespace {
+
+struct StrideCase {
+  bool     store  = false;
+  unsigned eew    = 64;
+  unsigned nf     = 1;
+  int      lmul   = 0;
+  bool     x0     = true;  // rs2 = x0, otherwise x11 holding zero
+  bool     masked = false;
+  uint64_t vl     = 1;
+  uint64_t vstart = 0;
+  uint64_t base   = 0;
+};
+
+}  // namespace
+
+// The active elements of a zero-stride access share one beat only through
+// x0 and only when the segment lies inside one 32-byte block. With x11 = 0,
+// or with a segment that crosses a block, each active element is accessed
+// on its own. Loads are compared through register dumps and stores through
+// memory, where a shared beat must leave one whole active segment.
+bool test_stride_x0(Harness &h) {
+  Bench bench(h);
+  if (!bench.start()) return false;
+
+  // Cases
+  std::vector<StrideCase> cases;
+  uint64_t                next = kData + 0x8000;
+  auto add = [&](bool store, unsigned eew, unsigned nf, bool x0, int64_t offset) {
+    StrideCase c;
+    c.store          = store;
+    c.eew            = eew;
+    c.nf             = nf;
+    c.x0             = x0;
+    c.masked         = h.rng.chance(0.4);
+    c.lmul           = nf > 1 ? 0 : int(h.rng.below(4)) - (eew == 64 ? 0 : int(h.rng.below(2)));
+    ncv::Vtype vtype = ncv::Vtype::make(eew, c.lmul, false, false);
+    unsigned   vlmax = ncv::vlmax(vtype);
+    c.vl             = h.rng.chance(0.5) ? vlmax : h.rng.range(1, vlmax);
+    c.vstart         = h.rng.chance(0.2) && c.vl > 2 ? h.rng.below(c.vl / 2) : 0;
+    unsigned segment = nf * eew / 8;
+    if (offset < 0) offset = int64_t(eew / 8 * h.rng.below((kBlock - segment) / (eew / 8) + 1));
+    c.base = next + uint64_t(offset);
+    next += 2 * kBlock;
+    cases.push_back(c);
+  };
+  for (unsigned eew : {8u, 16u, 32u, 64u})
+    for (bool store : {false, true})
+      for (bool x0 : {true, true, false}) add(store, eew, 1, x0, -1);
+  for (bool store : {false, true}) {
+    add(store, 16, 3, true, -1);
+    add(store, 32, 2, true, -1);
+    add(store, 64, 1, true, 28);
+    add(store, 32, 4, true, 24);
+  }
+
+  // Committed stores drain after their commit, so the bus is watched until
+  // it has been quiet for a while
+  auto settle = [&]() {
+    h.run_until_done();
+    uint64_t quiet = 0;
+    for (unsigned k = 0; k < 5000 && quiet < 300; k++) {
+      uint64_t beats = h.w_beats;
+      h.step();
+      quiet = h.idle() && h.w_beats == beats ? quiet + 1 : 0;
+    }
+  };
+
+  unsigned slot = 0;
+  for (const StrideCase &c : cases) {
+    unsigned    bytes   = c.eew / 8;
+    unsigned    segment = c.nf * bytes;
+    unsigned    regs    = c.nf * (c.lmul > 0 ? 1u << c.lmul : 1u);
+    std::string name    = std::string(c.store ? "vsse" : "vlse") + std::to_string(c.eew) +
+                       (c.nf > 1 ? " nf " + std::to_string(c.nf) : "") + (c.x0 ? " x0" : " x11=0") +
+                       (c.masked ? " masked" : "") + " vl " + std::to_string(c.vl) + " vstart " +
+                       std::to_string(c.vstart) + " at " + hex(c.base);
+
+    // Mask and store data
+    std::vector<uint8_t> mask;
+    if (c.masked) mask = bench.load_mask(slot++);
+    if (c.store) bench.load_group(8, regs == 3 ? 4 : regs);
+    settle();
+
+    // The access alone
+    uint64_t     r_before = h.r_beats;
+    uint64_t     w_before = h.w_beats;
+    size_t       index    = h.program.size();
+    unsigned     field    = c.x0 ? 0 : 11;
+    uint32_t     insn     = c.store ? store(c.eew, 8, 10, STRIDED, field, !c.masked, c.nf)
+                                    : load(c.eew, 8, 10, STRIDED, field, !c.masked, c.nf);
+    ncv::Request request  = make(insn, c.eew, c.lmul, c.vl, false, false, c.base, 0);
+    request.vstart        = c.vstart;
+    h.program.push_back({request});
+    settle();
+    bench.expect_trap(index, Bench::kNone, 0, name);
+
+    // Beats on the bus
+    std::vector<unsigned> active;
+    for (unsigned i = unsigned(c.vstart); i < c.vl; i++)
+      if (!c.masked || mask_bit(mask, i)) active.push_back(i);
+    uint64_t blocks   = ((c.base + segment - 1) / kBlock) - (c.base / kBlock) + 1;
+    bool     shared   = c.x0 && blocks == 1;
+    uint64_t expected = shared ? (active.empty() ? 0 : 1) : active.size() * blocks;
+    uint64_t seen     = c.store ? h.w_beats - w_before : h.r_beats - r_before;
+    std::printf("%s: %zu active, %llu %s beats, expected %llu\n", name.c_str(), active.size(),
+                (unsigned long long)seen, c.store ? "W" : "R", (unsigned long long)expected);
+    h.checker.expect(seen == expected, h.cycle(),
+                     name + ": " + std::to_string(seen) + (c.store ? " W" : " R") +
+                         " beats, expected " + std::to_string(expected));
+
+    // One whole segment at the address
+    if (c.store && shared && !active.empty()) {
+      std::vector<uint8_t> memory(segment);
+      for (unsigned k = 0; k < segment; k++) memory[k] = h.phys.read8(Bench::physical(c.base + k));
+      unsigned per_field = c.lmul > 0 ? 1u << c.lmul : 1u;
+      bool     whole     = false;
+      for (unsigned i : active) {
+        bool match = true;
+        for (unsigned f = 0; f < c.nf; f++)
+          match = match && little_endian(&memory[f * bytes], bytes) ==
+                               bench.register_element(8 + f * per_field, bytes, i);
+        whole = whole || match;
+      }
+      h.checker.expect(whole, h.cycle(),
+                       name + ": memory at the address is no whole active segment");
+    }
+    if (!c.store) bench.dump(8, regs);
+  }
+  h.run_until_done();
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Trimmed vl of fault-only-first loads
+// ----------------------------------------------------------------------------
+
+namespace {
+
+enum class TrimFault { Page, Access, Bus, Straddle };
+
+const char *fault_name(TrimFault fault) {
+  switch (fault) {
+    case TrimFault::Page:
+      return "page fault";
+    case TrimFault::Access:
+      return "access fault";
+    case TrimFault::Bus:
+      return "SLVERR or DECERR";
+    default:
+      return "element across the page";
+  }
+}
+
+}  // namespace
+
+// Each case has a good page followed by a faulting one. Element or segment
+// `position` is the first one that touches the fault: the first byte of the
+// faulting page, the error block, or an element or later field that reaches
+// into the faulting page. The expected vl is the first active element from there,
+// and no trim is expected when none is active below vl.
+bool test_fault_first_trim(Harness &h) {
+  Bench bench(h);
+  h.pages.map(kTrim, kTrimPhys, 2 * kPage * kTrimPairs, PAGE_4K);
+  for (unsigned pair = 0; pair < kTrimPairs; pair++) {
+    uint64_t good = kTrim + 2 * kPage * pair;
+    h.preload(good, random_bytes(h.rng, kPage));
+    h.pages.set_fault(good + kPage, pair % 2 ? 2 : 1);
+  }
+  if (!bench.start()) return false;
+
+  struct Case {
+    unsigned  eew      = 8;
+    unsigned  nf       = 1;
+    int       lmul     = 0;
+    uint64_t  vl       = 0;
+    unsigned  position = 1;
+    TrimFault fault    = TrimFault::Page;
+    bool      masked   = false;
+  };
+  std::vector<Case> cases;
+  const TrimFault   kFaults[] = {TrimFault::Page, TrimFault::Access, TrimFault::Bus,
+                                 TrimFault::Straddle};
+  unsigned          turn      = 0;
+  for (unsigned eew : {8u, 16u, 32u, 64u}) {
+    unsigned              bytes     = eew / 8;
+    unsigned              most      = 512 / eew * 8;
+    std::vector<unsigned> positions = {1,          2,
+                                       3,          8 / bytes,
+                                       32 / bytes, 32 / bytes + 1,
+                                       64 / bytes, most / 2,
+                                       most - 1,   unsigned(h.rng.range(1, most - 1))};
+    std::sort(positions.begin(), positions.end());
+    positions.erase(std::unique(positions.begin(), positions.end()), positions.end());
+    for (unsigned position : positions) {
+      if (position < 1 || position >= most) continue;
+      Case c;
+      c.eew      = eew;
+      c.position = position;
+      int least  = 0;
+      while ((512u / eew << least) <= position) least++;
+      c.lmul  = least + int(h.rng.below(4 - least));
+      c.fault = kFaults[turn++ % 4];
+      if (c.fault == TrimFault::Straddle && eew == 8) c.fault = TrimFault::Page;
+      c.masked       = h.rng.chance(0.3);
+      unsigned vlmax = 512u / eew << c.lmul;
+      c.vl           = h.rng.chance(0.5) ? vlmax : h.rng.range(position + 1, vlmax);
+      cases.push_back(c);
+    }
+  }
+
+  // Segment forms, and loads whose vl stops right at the fault
+  for (unsigned nf : {2u, 3u, 4u})
+    for (TrimFault fault : kFaults) {
+      Case c;
+      c.eew      = nf == 3 ? 16 : 32;
+      c.nf       = nf;
+      c.position = unsigned(h.rng.range(1, 512 / c.eew - 1));
+      c.fault    = fault;
+      c.masked   = h.rng.chance(0.3);
+      c.vl       = h.rng.range(c.position + 1, 512 / c.eew);
+      cases.push_back(c);
+    }
+  for (unsigned eew : {16u, 64u}) {
+    Case c;
+    c.eew      = eew;
+    c.position = 512 / eew - 1;
+    c.vl       = c.position;
+    cases.push_back(c);
+  }
+
+  struct Expected {
+    size_t      prog;
+    unsigned    cause;
+    uint64_t    value;
+    std::string name;
+  };
+  std::vector<Expected> expected;
+  unsigned              page_pair   = 0;
+  unsigned              access_pair = 1;
+  unsigned              slot        = 0;
+  for (const Case &c : cases) {
+    unsigned  bytes   = c.eew / 8;
+    unsigned  segment = c.nf * bytes;
+    unsigned &pair    = c.fault == TrimFault::Access ? access_pair : page_pair;
+    if (pair >= kTrimPairs) {
+      h.checker.fail(0, "trim cases need more page pairs");
+      return false;
+    }
+    uint64_t good  = kTrim + 2 * kPage * pair;
+    uint64_t fault = good + kPage;
+    pair += 2;
+
+    // Base address from the fault
+    uint64_t base = fault - uint64_t(c.position) * segment;
+    if (c.fault == TrimFault::Straddle) base -= c.nf > 1 ? segment - bytes : bytes / 2;
+    if (c.fault == TrimFault::Bus) {
+      uint64_t block                 = good + kPage / 2;
+      base                           = block - uint64_t(c.position) * segment;
+      uint64_t phys                  = kTrimPhys + (block - kTrim);
+      h.phys.read_error_blocks[phys] = h.rng.chance(0.5) ? 2 : 3;
+    }
+
+    // First active element from the fault
+    std::vector<uint8_t> mask;
+    if (c.masked) mask = bench.load_mask(slot++);
+    uint64_t trim = c.vl;
+    for (unsigned i = c.position; i < c.vl; i++) {
+      if (c.masked && !mask_bit(mask, i)) continue;
+      bool touches = c.fault != TrimFault::Bus ||
+                     base + uint64_t(i) * segment < base + uint64_t(c.position) * segment + kBlock;
+      if (touches) trim = i;
+      break;
+    }
+
+    size_t index = h.program.size();
+    h.program.push_back({make(load(c.eew, 8, 10, UNIT, kLumopFirst, !c.masked, c.nf), c.eew, c.lmul,
+                              c.vl, h.rng.chance(0.5), h.rng.chance(0.5), base)});
+    std::string name = "vle" + std::to_string(c.eew) +
+                       (c.nf > 1 ? "seg" + std::to_string(c.nf) : "") + "ff vl " +
+                       std::to_string(c.vl) + " with " + fault_name(c.fault) + " at " +
+                       std::to_string(c.position) + (c.masked ? " masked" : "");
+    expected.push_back({index, trim < c.vl ? 0u : Bench::kNone, trim, name});
+    bench.dump(8, c.nf * (c.lmul > 0 ? 1u << c.lmul : 1u));
+  }
+  h.run_until_done();
+  h.final_checks();
+  unsigned trims = 0;
+  for (const Expected &e : expected) {
+    bench.expect_trap(e.prog, e.cause, e.value, e.name);
+    trims += e.cause == 0;
+  }
+  std::printf("%zu fault-only-first loads, %u trimmed\n", expected.size(), trims);
+  h.expect_forms_executed({"fault-only-first load", "fault-only-first segment load"});
+  return !h.checker.failed();
+}
+
+}  // namespace tb
