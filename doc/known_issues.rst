@@ -29,6 +29,23 @@ The following table lists the failing tests and the reason for each.
        branch. Most probably the load hold sees an overlap through its
        bounding ranges (section 5). This was not traced, and no design rule
        is seen broken.
+   * - ``ldb_double``
+     - A double-bit error in a load buffer word of ``vle64.v`` traps the load
+       with cause 19 at the word's element and is counted and logged as
+       ``LDB_UE`` as specified. The load still writes its whole destination.
+       The element of the poisoned word is written poisoned and the elements
+       above it take the loaded data, so the whole-register store of the
+       destination that follows completes with cause 19. Section 4 of the
+       interface specification keeps every element from the trapping element
+       on at its old value, which the model follows. Section 6 states that a
+       hardware error commits the destination poisoned, so the two sections
+       must be reconciled before the design or the test is changed.
+   * - ``ldb_double_first``
+     - As ``ldb_double`` for ``vle64ff.v`` with the error past element 0. The
+       load traps with cause 19 rather than trimming vl, as specified.
+   * - ``ldb_two_classes``
+     - As ``ldb_double``. The corrected and the uncorrectable lane of one
+       load beat are counted and logged as specified.
 
 2 Features not yet verified
 ===========================
@@ -38,19 +55,19 @@ forms that are not built. The reference model executes every form, and
 ``model_vs_spike`` checks it against Spike on gather, scatter (repeated
 offsets, 8-bit indices at EMUL 1/8, 64-bit indices at EMUL 8), strided,
 segment (unit-stride, strided and indexed) and fault-only-first kernels,
-segment fault-only-first included. A strided access with rs2 = x0, where
-elements may share a request, is checked in the address unit's testbench
-only, because the harness always names x11 for the stride.
+segment fault-only-first included.
 
 Two rules of the model are not checked against Spike. A segment that faults
 partway keeps every field in the registers (``doc/interface.rst`` section 4)
 and in memory, where Spike writes the fields below the faulting one, so the
-kernels place their faults on a segment boundary. The trimmed vl of a
-fault-only-first load is not compared either, because every replayed
-instruction takes vl from the Spike log. Both rules, and every index EEW
-against every SEW and LMUL for indexed stores, are checked by hand-computed
-cases in ``model_selftest``, and ``fault_first`` checks a fault-only-first
-segment that straddles a page boundary at the unit.
+kernels place their faults on a segment boundary. The model's trimmed vl of
+a fault-only-first load is not compared with Spike either, because every
+replayed instruction takes vl from the Spike log. Both rules, and every index
+EEW against every SEW and LMUL for indexed stores, are checked by
+hand-computed cases in ``model_selftest``. At the unit, ``fault_first``
+checks a fault-only-first segment that straddles a page boundary, and
+``fault_first_trim`` compares the vl that the unit reports with the model
+and with the position of the fault in about 50 loads per seed.
 
 Seeds outside the suite were swept in 1,676 runs of the memory and
 speculation tests (40 to 121 seeds per test, ``+w_after_aw`` included). They
@@ -73,10 +90,11 @@ every poisoned word as an address-side fault. ``poison_store`` places no
 address fault on the poisoned element, so that precedence is checked in
 ``model_selftest`` only.
 
-The error collisions of the load and store buffers (two classes in one
-event, and counts above seven) are checked in the RAS and memory unit tests
-only. The harness has no bit-flip hook into those buffers, and a read
-time-out cannot be placed in the cycle of a late response from the top.
+Bits are flipped in the load and store buffers only in data bits, because
+the tests find a word in its row by content and the check bits cannot be
+found that way. A read time-out cannot be placed in the cycle of a late
+response from the top, so that collision is checked in the RAS and memory
+unit tests only.
 
 The host model does not commit in the cycle of a resolve, because the
 interface does not yet order a resolve against a commit of the tag's opener
@@ -188,11 +206,13 @@ measured figure and the make target that measured it.
      - 99.8 % lines, 98.1 % branches
      - Meets 90 % of each (``make coverage``, top-level suite only, failing
        tests not merged). 114 of 116 simulator tests were merged, and every
-       cover point of the verification plan is hit. Every exclusion in
-       ``dv/coverage/exclusions.tsv`` carries its reason. ``make coverage``
-       is not yet part of CI, because the time of a fresh instrumented
-       build on an unloaded machine has not been measured (25.5 minutes with
-       three compile jobs on a loaded one).
+       cover point of the verification plan was hit. The load and store
+       buffer tests, ``stride_x0`` and ``fault_first_trim`` were added after
+       that run, so neither their lines nor their cover points are in the
+       figure. Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
+       reason. ``make coverage`` is not yet part of CI, because the time of a
+       fresh instrumented build on an unloaded machine has not been measured
+       (25.5 minutes with three compile jobs on a loaded one).
 
 5 Weaknesses
 ============

@@ -37,8 +37,10 @@ The harness contains the following models.
      - Complete two-cycle transfers for the RAS registers.
    * - VPI probes
      - Read and flip bits of the register file macros (``mem`` of every
-       ``fakeregfile_32x46``) and read the issue selection events
-       (``select_valid``, ``select_rob_id`` of ``ncv_top``).
+       ``fakeregfile_32x46``), flip bits of the load and store buffer macros
+       right after a row is written, watching the write and read ports of
+       each macro, and read the issue selection events (``select_valid``,
+       ``select_rob_id`` of ``ncv_top``).
 
 The host applies the operations of one cycle in the order of section 12 of
 the interface specification. The completion is taken first, then the commit,
@@ -54,7 +56,10 @@ it and compares exception, cause, vstart, trimmed vl, fflags, vxsat, hardware
 error and the scalar result. At the end of a test the registers are stored to
 memory (or read through ``vmv.x.s``) and every byte of bus memory is compared
 with the model's memory. Every committed store byte must reach AXI in program
-order for its address. The model itself is checked against Spike traces of
+order for its address. A strided store through x0 whose segment lies inside
+one 32-byte block must write each of its bytes once, with the value of any of
+its active elements, because section 8.2 of the interface specification
+accesses those elements as one beat. The model itself is checked against Spike traces of
 the kernels in ``dv/tests/cases/`` and against softfloatpy for FP operand
 sweeps.
 
@@ -302,6 +307,40 @@ checks. Rows that differ only in the seed share a line.
    * - ``poison_store_forms``
      - Poisoned data words read by a strided store, an unordered scatter and
        a unit-stride segment store (cause 19 at the element or segment)
+   * - ``ldb_single``
+     - Single-bit flip in one load buffer word of ``vle64.v``, corrected in
+       the register, counted once as ``LDB_CE`` and logged with its row and
+       lane
+   * - ``ldb_double``, ``ldb_double_first``
+     - Double-bit flip in one load buffer word of ``vle64.v`` and of
+       ``vle64ff.v`` past element 0: cause 19 at the element, elements from
+       it on unchanged, one ``LDB_UE`` logged with row and lane
+   * - ``ldb_two_classes``
+     - A corrected and an uncorrectable word in one load beat: both classes
+       counted, ``LDB_UE`` logged at the uncorrectable lane, OVERFLOW set
+   * - ``stb_single``
+     - Single-bit flip in one store buffer word of ``vse64.v``, corrected in
+       memory, counted once as ``STB_CE`` and logged with its row and lane
+   * - ``stb_double``
+     - Double-bit flip in one store buffer word of ``vse64.v``: the store
+       completes normally, its W beat for that block carries no strobe, one
+       ``STB_UE`` logged with row and lane
+   * - ``buffer_collisions``
+     - Five corrected words read by one misaligned ``vle32.v`` beat (the word
+       read by two beats counted once), eight corrected words in the two rows
+       of one misaligned ``vle64.v`` beat counted in one event, and a
+       corrected and an uncorrectable word in one store beat
+   * - ``stride_x0``, ``stride_x0_s2``
+     - Strided loads and stores with rs2 = x0 and with x11 = 0 at every EEW,
+       masked, with vstart, segments and segments across a block, compared
+       with the model, and the R or W beats counted against section 8.2 of
+       the interface specification (``stride_x0_s2`` with ``+w_after_aw``)
+   * - ``fault_first_trim``, ``fault_first_trim_s2``
+     - About 50 fault-only-first loads per seed at every EEW, with a page
+       fault, an access fault, SLVERR or DECERR, or an element across the
+       page at element 1 to 511, masked and segment forms, and vl ending at
+       the fault. The reported vl is compared with the model and with the
+       position of the fault, and every destination is stored and compared.
 
 The tests from ``mem_matrix_strided_s1`` to ``poison_store_forms`` store the
 destination group of every load to its own place in memory right after the
@@ -402,6 +441,19 @@ one. A case counts as covered only when a passing test reaches it.
    * - Dispatch in the cycle of a kill
      - ``kill_latency``
      - Covered
+   * - Single-bit error in the load and store buffers
+     - ``ldb_single``, ``stb_single``, ``buffer_collisions``
+     - Covered
+   * - Double-bit error in the store buffer
+     - ``stb_double``, ``buffer_collisions``
+     - Covered
+   * - Double-bit error in the load buffer
+     - ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``
+     - Not covered. The tests reach the case and fail
+       (``doc/known_issues.rst`` section 1).
+   * - Strided access with rs2 = x0
+     - ``stride_x0``
+     - Covered, loads and stores
 
 In ``secded_double``, v0, v8 and v16 (LMUL 8) are filled with ``vmv.v.x``.
 The word holding the v16 pattern is located in the macros by its content, and
@@ -410,6 +462,19 @@ v0, v24, v16`` are dispatched. The vadd must complete with a hardware error
 (cause 19) and vstart 0, ``VRF_UE`` must count exactly one event, and the log
 must hold class 1 and the flipped word's register, beat and lane. The vmul
 result and the instructions after the trap are compared with the model.
+
+In the buffer tests the word under test is recognised by its data in a row
+of the load or store buffer macros that was written at the last clock edge,
+and its bits are inverted before the next edge. A read in the cycle of the
+write is not served by the macro, so each test also checks that the row is
+read from the macro after the flip and not written again before that read.
+A load under test waits behind a load whose read is answered after 400
+cycles, so its rows stay in the buffer. Up to 63 single-beat accesses before
+it move the buffer ring, so the rows of both banks are used. The expected
+``LOG_LOC`` takes the row from the macro written (row r in bank r mod 2 at
+macro row r / 2) and the lane from the address of a load or the element of a
+store. Only data bits are flipped, and the pairs with the poison syndrome
+are never chosen.
 
 5 Targets
 =========
@@ -468,8 +533,8 @@ so its first appearance identifies it.
 
 The following are not covered by any passing top-level test.
 
-* Single-bit and double-bit errors in the load and store buffers are not
-  injected, because the buffers are not reached by the VPI probes.
+* Check bits of the load and store buffer words are not flipped, because the
+  tests find a word in its row by content.
 * Reserved frm is not drawn in ``random_fp_s1``. Only the directed cases of
   ``illegal`` cover it.
 * The fflags, vxsat and scalar result of an instruction that completes with a
