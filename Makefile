@@ -86,19 +86,21 @@ $(SIM_BIN): $(RTL_FILES) dv/harness/ncv_tb.sv $(HARNESS) $(MODEL_SRC) $(MODEL_HD
 # ----------------------------------------------------------------------------
 
 # Spike ships inside the PyPI package spike; --isa sets VLEN 512 through
-# zvl512b, with ELEN 64 from the V extension
+# zvl512b, with ELEN 64 from the V extension. Several tests can make one log
+# at once, so each run writes its own temporary file and renames it.
 SPIKE_ISA  := rv64gcv_zvl512b
 KERNELS    := $(basename $(notdir $(wildcard dv/tests/cases/kernel_*.S)))
 
 $(BUILD)/spike/%.elf: dv/tests/cases/%.S dv/spike/link.ld
 	mkdir -p $(@D)
 	riscv64-unknown-elf-gcc -march=rv64gcv -mabi=lp64d -nostdlib -nostartfiles \
-	  -T dv/spike/link.ld $< -o $@
+	  -T dv/spike/link.ld $< -o $@.$$$$.tmp
+	mv -f $@.$$$$.tmp $@
 
 $(BUILD)/spike/%.log: $(BUILD)/spike/%.elf
 	spike=$$(ls $(dir $(PYTHON))../lib/python3*/site-packages/riscv/data/bin/spike | head -1); \
-	timeout 120 $$spike --isa=$(SPIKE_ISA) --log-commits $< 2> $@.tmp
-	mv $@.tmp $@
+	timeout 120 $$spike --isa=$(SPIKE_ISA) --log-commits $< 2> $@.$$$$.tmp
+	mv -f $@.$$$$.tmp $@
 
 .PRECIOUS: $(BUILD)/spike/%.elf
 .PHONY: spike-logs

@@ -269,12 +269,6 @@ of them fails a test today.
    * - Rename proof
      - ``formal/rename_freelist.sby`` is bounded at depth 7 on a reduced
        instance, and the abc engines give no counterexample trace.
-   * - Spike logs in the test runner
-     - ``model_vs_spike`` and the ``spike_*`` tests build the same Spike
-       logs. When the logs are missing and two tests run the rule for one log
-       at once, one of them fails because the other has already moved its
-       temporary file. This was seen once with two jobs, and the test passed
-       when run again.
    * - ID pool proofs
      - The read and write ID pools are proved at four and two IDs, not at 48
        and 16. The read progress bound holds only with watchdog epochs at
