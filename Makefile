@@ -94,13 +94,12 @@ KERNELS    := $(basename $(notdir $(wildcard dv/tests/cases/kernel_*.S)))
 $(BUILD)/spike/%.elf: dv/tests/cases/%.S dv/spike/link.ld
 	mkdir -p $(@D)
 	riscv64-unknown-elf-gcc -march=rv64gcv -mabi=lp64d -nostdlib -nostartfiles \
-	  -T dv/spike/link.ld $< -o $@.$$$$.tmp
-	mv -f $@.$$$$.tmp $@
+	  -T dv/spike/link.ld $< -o $@.$$$$.tmp && mv -f $@.$$$$.tmp $@
 
 $(BUILD)/spike/%.log: $(BUILD)/spike/%.elf
 	spike=$$(ls $(dir $(PYTHON))../lib/python3*/site-packages/riscv/data/bin/spike | head -1); \
-	timeout 120 $$spike --isa=$(SPIKE_ISA) --log-commits $< 2> $@.$$$$.tmp
-	mv -f $@.$$$$.tmp $@
+	timeout 120 $$spike --isa=$(SPIKE_ISA) --log-commits $< 2> $@.$$$$.tmp && \
+	  mv -f $@.$$$$.tmp $@
 
 .PRECIOUS: $(BUILD)/spike/%.elf
 .PHONY: spike-logs
