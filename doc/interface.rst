@@ -294,6 +294,13 @@ hardware error (cause 19) traps at any element. A load that traps at element
 i, or is trimmed to vl = i, writes the elements below i as the same load with
 vl = i would. Every element of the destination group from i on keeps its old
 value, whatever the tail and mask policies, in every field of a segment load.
+A load whose data word is found uncorrectable in the load buffer is the
+exception, because its data has arrived. It writes its whole destination as
+it would without the error, writes poisoned every 64-bit destination word
+that takes a byte of the failing buffer word (section 6), and traps with
+cause 19 at the lowest active element that has a byte in that word. A
+fault-only-first load does the same at any element and does not trim vl. A
+poisoned index or mask word is handled as a fault at its element, as above.
 A store that traps at element or segment i writes every field of the
 segments below i and no byte of segment i or above.
 

@@ -191,9 +191,11 @@ The error units are as follows.
   source once.
 - Load and store buffers. Each 64-bit buffer word read out for a register
   beat (loads) or a bus beat (stores) counts one error of its class. A beat
-  reads at most two buffer rows of four words, so one port reports at most
-  eight errors of a class per cycle. When consecutive beats or elements of
-  one access read the same word, only the first read counts it.
+  reads at most two buffer rows of four words, and every word of both rows
+  is checked and counted, also a word that holds no byte of the access. One
+  port therefore reports at most eight errors of a class per cycle. When
+  consecutive beats or elements of one access read the same word, only the
+  first read counts it.
 - Read engine. A read aborted by the watchdog counts one ``RD_TIMEOUT``. The
   last beat of a response on a quarantined ID counts one ``LATE_RSP``, and
   every beat on an ID that is not outstanding counts one ``UNEXP_RSP``. A
@@ -297,5 +299,7 @@ class in one event, 16 errors from four banks in one cycle, and 120 errors of
 one class in one cycle. The test drives the event ports directly. The register
 file banks and the memory engines that produce the events are run in the
 top-level tests, where ``secded_single`` and ``secded_double`` check one
-corrected and one uncorrectable word. The test also checks the offsets, reset
+corrected and one uncorrectable register file word, ``ldb_single``,
+``ldb_double``, ``stb_single`` and ``stb_double`` one flipped word in each
+buffer, and ``buffer_collisions`` two classes and eight errors in one event. The test also checks the offsets, reset
 values and class and counter masks of ``sw/ncv_ras_regs.h`` at compile time.
