@@ -131,10 +131,45 @@ foreach corner $::env(CORNERS) {
 # Area
 # ----------------------------------------------------------------------------
 
-set die [$block getDieArea]
-puts [format "%-9s %10.1f x %.1f um" die \
-        [expr {[$die dx] / double([$block getDbUnitsPerMicron])}] \
-        [expr {[$die dy] / double([$block getDbUnitsPerMicron])}]]
+set micron    [expr {double([$block getDbUnitsPerMicron])}]
+set die       [$block getDieArea]
+set core      [$block getCoreArea]
+set core_area [expr {[$core dx] / $micron * [$core dy] / $micron}]
+set cell_area 0.0
+set macros    0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller]} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set cell_area [expr {$cell_area + [$master getWidth] / $micron * [$master getHeight] / $micron}]
+}
+
+puts [format "%-9s %10.1f x %.1f um" die [expr {[$die dx] / $micron}] [expr {[$die dy] / $micron}]]
+puts [format "%-9s %10.1f x %.1f um" core [expr {[$core dx] / $micron}] [expr {[$core dy] / $micron}]]
+puts [format "%-9s %10.1f %%  of %.1f um2 core" util [expr {100.0 * $cell_area / $core_area}] $core_area]
+puts [format "%-9s %10d" macros $macros]
+
+# ----------------------------------------------------------------------------
+# Power
+# ----------------------------------------------------------------------------
+
+# The flow's default switching activity, so the figure compares units only
+foreach corner $::env(CORNERS) {
+  sta::with_output_to_variable report [list report_power -corner $corner]
+  set total ""
+  foreach line [split $report "\n"] {
+    regexp {^Total\s+\S+\s+\S+\s+\S+\s+(\S+)} $line -> total
+  }
+  if {$total eq ""} {
+    fail "no total power at $corner"
+  } else {
+    puts [format "%-2s power %10.3f mW" $corner [expr {$total * 1000.0}]]
+  }
+}
 
 if {$failed} {
   puts "pnr_check: FAIL"

@@ -156,7 +156,7 @@ pnr-unit: syn-tools
 	$(call ORFS,$(PNR_UNIT),$(PNR_REDUCE_$(PNR_UNIT))) run \
 	  RUN_SCRIPT=$(SYN_ROOT)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check > /dev/null || true; \
 	{ echo "$(PNR_UNIT)  (ASAP7, 2500 ps, routed$(if $(PNR_REDUCE_$(PNR_UNIT)), with $(PNR_REDUCE_$(PNR_UNIT))))"; \
-	  grep -E "^(cells|nets|unrouted|drc|die|WC|BC|pnr_check:) " $$logs/pnr_check.log | sed 's/^/  /'; \
+	  grep -E "^(cells|nets|unrouted|drc|die|core|util|macros|WC|BC|pnr_check:) " $$logs/pnr_check.log | sed 's/^/  /'; \
 	  echo "  flow $$(bash $(SYN_ROOT)/syn/flow_time.sh $$logs/[1-6]_*.log)"; \
 	} | tee $(SYN_BUILD)/$(PNR_UNIT).pnr.txt; \
 	grep -qx "pnr_check: PASS" $$logs/pnr_check.log
