@@ -29,6 +29,43 @@ The following table lists the failing tests and the reason for each.
        branch. Most probably the load hold sees an overlap through its
        bounding ranges (section 5). This was not traced, and no design rule
        is seen broken.
+   * - ``random_spec_s200``
+     - Stops at cycle 1844 in the assertion ``a_old_in_order`` of
+       ``ncv_mem_readout`` (old destination beat of another load). By the
+       host log 28 instructions were in flight, eight of them loads, and a
+       kill at cycle 1804 had discarded a wrong-path vle64.v and an indexed
+       store. This was not traced.
+   * - ``random_spec_s209``
+     - Stops at cycle 1821 in the assertion ``a_rows_in_ring`` of
+       ``ncv_mem_readout`` (load rows over-allocated), although by the host
+       log only one load (vle32ff.v) was in flight. A kill at cycle 1682
+       had discarded three loads. This was not traced.
+   * - ``random_spec_s217``
+     - Stops at cycle 948 in the assertion ``a_hdr_room`` of
+       ``ncv_mem_ldtable`` (load header pushed into a full table). The
+       table has one entry per ROB entry, and by the host log only five
+       loads were in flight. A trap commit at cycle 825 and kills at cycles
+       855, 917 and 938 had discarded ten loads. This was not traced.
+   * - ``random_spec_s255``
+     - Stops at cycle 1718 in the assertion ``a_old_read_written`` of
+       ``ncv_mem_ldold`` (old destination beat read before it was written).
+       A kill-all at cycle 1479 had discarded 22 instructions, ten of them
+       loads. This was not traced.
+   * - ``random_fp_reduction_kill_all_s204``
+     - The check of shape and rounding-mode bins fails (119 of 122), and
+       every result check passes. A kill-all at cycle 2793 took a dispatch
+       in its own cycle, so the host continued after that instruction and
+       skipped the seven FP reductions that the kill had discarded. The
+       test does not allow for reductions skipped at a kill-all, and 14 of
+       the 80 swept seeds failed in this way.
+   * - ``poison_index_s245``
+     - The ``VRF_UE`` count stays 0, where the test expects at least one.
+       The test flipped data bits 0 and 59 of one index word, a pair that
+       has the poison syndrome and is not counted
+       (``doc/ras_registers.rst`` section 3). The gather and the scatter
+       fault with cause 19 as expected. The double flip of the poison
+       tests, like that of ``secded_double``, may draw any two of the 72
+       bits and does not skip the eight poison-syndrome pairs.
 
 2 Features not yet verified
 ===========================
@@ -52,7 +89,7 @@ against every SEW and LMUL for indexed stores, are checked by hand-computed
 cases in ``model_selftest``, and ``fault_first`` checks a fault-only-first
 segment that straddles a page boundary at the unit.
 
-Seeds outside the suite were swept in 1,676 runs of the memory and
+Seeds outside the suite were first swept in 1,676 runs of the memory and
 speculation tests (40 to 121 seeds per test, ``+w_after_aw`` included). They
 found a load hold that missed every store in a slot past the end of the store
 table's ring, so a younger load could read memory before an older
@@ -63,9 +100,58 @@ harness (``random_mem`` could miss a form by chance, and
 ``reset_traffic_stores`` could reach its reset with no read in flight). All
 are fixed except that one seed of ``reset_traffic_stores`` still reaches its
 reset with no read in flight (section 1), and each failing seed stays in the
-suite. The sweep has not been
-repeated after the fixes, and ``random_fp_reduction`` and the
-``mem_matrix`` tests were swept with 61 seeds each.
+suite.
+
+The sweep was repeated on main commit de48f15 with 80 new seeds (200 to 279)
+for each of 30 tests, 2,400 runs in all. The memory tests are
+``random_mem``, ``mem_strided``, ``mem_indexed``, ``mem_segment`` and
+``mem_backpressure`` (the last four also with ``+w_after_aw``, each counted
+as a test of its own), the four ``mem_matrix`` tests, ``mem_faults``,
+``mem_faults_forms``, ``reset_traffic_stores``, ``store_load_order``,
+``gather_index_widths``, ``fault_first``, ``fault_first_gather`` and the
+three ``poison`` tests. The speculation tests are ``random_spec``,
+``kill_gather``, ``kill_latency`` and ``reset_traffic``, and the FP
+reduction tests are the three ``random_fp_reduction`` tests. Each run had
+the timeout of its test in ``dv/tests/tests.tsv``, and none timed out.
+
+Of the 2,400 runs, 22 failed: 7 of ``random_spec``, 14 of
+``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The other 27
+tests passed all 80 runs. The following table groups the failures by their
+first message. The smallest failing seed of each signature is kept in the
+suite (section 1).
+
+.. list-table:: Repeated seed sweep, failure signatures
+   :header-rows: 1
+   :widths: 35 30 10 25
+
+   * - Signature
+     - Test
+     - Failed runs
+     - Seeds
+   * - Assertion ``a_hdr_room``
+     - ``random_spec``
+     - 3
+     - 217, 222, 249
+   * - Assertion ``a_rows_in_ring``
+     - ``random_spec``
+     - 2
+     - 209, 248
+   * - Assertion ``a_old_in_order``
+     - ``random_spec``
+     - 1
+     - 200
+   * - Assertion ``a_old_read_written``
+     - ``random_spec``
+     - 1
+     - 255
+   * - FP reduction bins not all executed
+     - ``random_fp_reduction_kill_all``
+     - 14
+     - 204, 208, 213, 233, 237, 238, 241, 243, 248, 266, 271, 274, 278, 279
+   * - Poisoned word not counted as ``VRF_UE``
+     - ``poison_index``
+     - 1
+     - 245
 
 The model reports an address fault ahead of a poisoned store data word at
 the same element (``doc/interface.rst`` section 6), but the harness injects
