@@ -320,6 +320,25 @@ instruction dispatched up to and including the cycle of that commit is
 discarded, and the host redispatches them afterwards with the new vstart or
 vl.
 
+5.4 Progress
+------------
+
+An instruction in the unit waits only for older instructions, for the host
+and for the AXI and MMU responses. A load can wait until an older store has
+been committed and written (section 8.2), and reporting stops behind an
+instruction with an exception until the host commits or kills it
+(section 5.3). The host must therefore follow two rules, or the unit can
+stall for good.
+
+* The host resolves or kills every tag without waiting for the completion
+  of the instruction that opened it or of any younger instruction.
+* The host commits every reported instruction whose tags are resolved
+  without waiting for the completion of a younger instruction.
+
+A branch that tests a vector result (the scalar of ``vfirst.m``, for
+example) depends only on instructions older than the one that opens its tag,
+so it meets the first rule.
+
 6 Completion
 ============
 

@@ -21,14 +21,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``reset_traffic_stores_s68``
-     - No read is in flight at the first reset. From the drawn stop the test
-       waits up to 2,000 cycles for a read to go out, and none does (17 of
-       162 instructions dispatched). The loads dispatched after the round's
-       stores wait for them, and the stores never commit under the open
-       branch. Most probably the load hold sees an overlap through its
-       bounding ranges (section 5). This was not traced, and no design rule
-       is seen broken.
 
 2 Features not yet verified
 ===========================
@@ -61,11 +53,19 @@ that read stale memory), a read-out that freed a stale row after a
 whole-register load restarted from a read error, and two faults of the
 harness (``random_mem`` could miss a form by chance, and
 ``reset_traffic_stores`` could reach its reset with no read in flight). All
-are fixed except that one seed of ``reset_traffic_stores`` still reaches its
-reset with no read in flight (section 1), and each failing seed stays in the
-suite. The sweep has not been
+are fixed, and each failing seed stays in the suite. The sweep has not been
 repeated after the fixes, and ``random_fp_reduction`` and the
 ``mem_matrix`` tests were swept with 61 seeds each.
+
+The last seed of ``reset_traffic_stores`` with no read at its reset (seed
+68) stalled in the harness, not in the unit. The test holds a branch open
+for the whole round so that no store commits, and then waited for a read.
+Every load left in the round was younger than a store whose bounding range
+it overlapped, so it waited for that store to be written, which the open
+branch prevented. Resolving the branch at that point let the stores commit
+and the held load send its read. The loads of the held round now read the
+1 GiB page and its stores write the 4 KiB pages. Seeds 1 to 150 then
+passed, with 1 to 48 reads in flight at each of their 300 resets.
 
 The model reports an address fault ahead of a poisoned store data word at
 the same element (``doc/interface.rst`` section 6), but the harness injects

@@ -840,6 +840,26 @@ bool test_fault_first_gather(Harness &h) {
 // Reset with stores of every form held before commit
 // ----------------------------------------------------------------------------
 
+namespace {
+
+// Loads of the held round read the 1 GiB page and stores write the 4 KiB
+// pages. A load waits for every older store it may overlap until that store
+// is written, and no store of the round ever commits, so a shared region
+// would leave the loads behind the stores with no read to reset on.
+void separate_loads(Harness &h) {
+  constexpr uint64_t kShift = kHuge - kData;
+  for (ProgramEntry &entry : h.program) {
+    ncv::Request &r = entry.request;
+    ncv::Decoded  d = ncv::decode(r.insn, r.vtype);
+    bool in_data = r.rs1 >= kData && r.rs1 < kData + kDataBytes;
+    bool in_huge = r.rs1 >= kHuge && r.rs1 < kHuge + kDataBytes;
+    if (d.kind == ncv::Kind::Load && in_data) r.rs1 += kShift;
+    if (d.kind == ncv::Kind::Store && in_huge) r.rs1 -= kShift;
+  }
+}
+
+}  // namespace
+
 // An unresolved branch tag on the first access keeps every access from
 // committing, so stores of every form wait in the store table while loads
 // of every form have reads in flight. The unit and the interconnect are then
@@ -857,6 +877,7 @@ bool test_reset_traffic_stores(Harness &h) {
     DumpArea dump;
     h.new_program();
     for (unsigned k = 0; k < 44; k++) push_random_form(h, dump, k % unsigned(kEveryForm.size()));
+    separate_loads(h);
     h.open_branch(0, false, 0);
     h.axi.min_latency = 100;
     h.axi.max_latency = 400;
