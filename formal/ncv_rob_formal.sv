@@ -19,6 +19,8 @@ module ncv_rob_formal
     input logic                            kill_valid_i,
     input logic                            kill_all_i,
     input tag_t                            kill_tag_i,
+    input logic                            resolve_valid_i,
+    input tag_t                            resolve_tag_i,
     input tag_set_t                        ckpt_valid_i,
     input rob_id_t    [NumCheckpoints-1:0] ckpt_rob_id_i
 );
@@ -56,26 +58,28 @@ module ncv_rob_formal
   ncv_rob #(
       .Cfg(FormalCfg)
   ) u_rob (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_valid_i (alloc_valid_i),
-      .alloc_ready_o (alloc_ready),
-      .alloc_i       (alloc_i),
-      .tail_id_o     (tail_id),
-      .status_valid_i(status_valid_i),
-      .status_i      (status_i),
-      .vrf_wb_i      (vrf_wb_i),
-      .cmpl_valid_o  (cmpl_valid),
-      .cmpl_ready_i  (cmpl_ready_i),
-      .cmpl_o        (cmpl),
-      .commit_i      (commit_i),
-      .kill_valid_i  (kill_valid_i),
-      .kill_all_i    (kill_all_i),
-      .kill_tag_i    (kill_tag_i),
-      .ckpt_valid_i  (ckpt_valid_i),
-      .ckpt_rob_id_i (ckpt_rob_id_i),
-      .commit_o      (commit),
-      .flush_o       (flush)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_ready_o  (alloc_ready),
+      .alloc_i        (alloc_i),
+      .tail_id_o      (tail_id),
+      .status_valid_i (status_valid_i),
+      .status_i       (status_i),
+      .vrf_wb_i       (vrf_wb_i),
+      .cmpl_valid_o   (cmpl_valid),
+      .cmpl_ready_i   (cmpl_ready_i),
+      .cmpl_o         (cmpl),
+      .commit_i       (commit_i),
+      .kill_valid_i   (kill_valid_i),
+      .kill_all_i     (kill_all_i),
+      .kill_tag_i     (kill_tag_i),
+      .resolve_valid_i(resolve_valid_i),
+      .resolve_tag_i  (resolve_tag_i),
+      .ckpt_valid_i   (ckpt_valid_i),
+      .ckpt_rob_id_i  (ckpt_rob_id_i),
+      .commit_o       (commit),
+      .flush_o        (flush)
   );
 
   // Reset in the first cycle

@@ -553,9 +553,11 @@ module ncv_rename
   logic rename_hold;
   logic ckpt_reuse;
   logic commit_in_ckpt;
+  logic resolve_killed;
 
-  assign rename_hold = kill_valid_i || kill_seen_q || restore_retire;
-  assign ckpt_reuse  = fire && ((ckpt_mask_t'(uop_i.tags) & ~resolve_mask & ckpt_valid_q) != '0);
+  assign rename_hold    = kill_valid_i || kill_seen_q || restore_retire;
+  assign ckpt_reuse     = fire && ((ckpt_mask_t'(uop_i.tags) & ~resolve_mask & ckpt_valid_q) != '0);
+  assign resolve_killed = kill_valid_i && !kill_all_i && resolve_mask[kill_index];
 
   always_comb begin
     commit_in_ckpt = 1'b0;
@@ -591,10 +593,12 @@ module ncv_rename
       issue_uop_o.uop.fu
   )]);
 
-  // Host rules: a tag is reused only after it is freed, and nothing under
-  // an open checkpoint is committed
+  // Host rules: a tag is reused only after it is freed, nothing under an
+  // open checkpoint is committed, and no tag is resolved and killed at once
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ckpt_reuse);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_in_ckpt);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !resolve_killed)
+  else $error("ncv_rename: resolve and kill of one tag in one cycle");
 `endif
 `endif
 

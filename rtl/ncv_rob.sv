@@ -31,6 +31,8 @@ module ncv_rob
     input  logic  kill_valid_i,
     input  logic  kill_all_i,
     input  tag_t  kill_tag_i,
+    input  logic  resolve_valid_i,
+    input  tag_t  resolve_tag_i,
 
     // Checkpoint state from rename
     input tag_set_t                      ckpt_valid_i,
@@ -414,6 +416,7 @@ module ncv_rob
   rob_id_t next_commit_id_q;
   logic    commit_in_order;
   logic    commit_opener;
+  logic    commit_killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,11 +428,19 @@ module ncv_rob
 
   assign commit_in_order = !commit_o.valid || commit_o.rob_id == next_commit_id_q;
 
+  // The resolve of a tag applies before the commit of its opener in the
+  // same cycle
   always_comb begin
     commit_opener = 1'b0;
+    commit_killed = 1'b0;
     for (int ckpt = 0; ckpt < NumCheckpoints; ckpt++) begin
       if (commit_i && ckpt_valid_i[ckpt] && ckpt_rob_id_i[ckpt] == head_q) begin
-        commit_opener = 1'b1;
+        if (!(resolve_valid_i && resolve_tag_i == tag_t'(ckpt))) begin
+          commit_opener = 1'b1;
+        end
+        if (kill_valid_i && !kill_all_i && kill_tag_i == tag_t'(ckpt)) begin
+          commit_killed = 1'b1;
+        end
       end
     end
   end
@@ -446,6 +457,7 @@ module ncv_rob
   assume property (@(posedge clk_i) !rst_ni || !wb_unexpected);
   assume property (@(posedge clk_i) !rst_ni || !commit_unreported);
   assume property (@(posedge clk_i) !rst_ni || !commit_opener);
+  assume property (@(posedge clk_i) !rst_ni || !commit_killed);
   assume property (@(posedge clk_i) !rst_ni || !alloc_valid_i || alloc_ready_o);
 
   // Yosys reads these one-expression forms for the proofs
@@ -466,9 +478,12 @@ module ncv_rob
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_not_done);
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_in_order);
 
-  // Nothing under an open checkpoint is committed
+  // Nothing under an open checkpoint is committed, and the opener of a
+  // killed tag never is
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_opener)
   else $error("ncv_rob: commit of a checkpoint opener");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_killed)
+  else $error("ncv_rob: commit of the opener of the tag killed in the same cycle");
 
   // Reporting in order, of done entries only
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -323,7 +323,7 @@ struct RobEntry {
 struct Stats {
   uint64_t renames = 0, groups8 = 0, fallbacks = 0, reg_stalls = 0, commits = 0, traps = 0;
   uint64_t tag_kills = 0, empty_kills = 0, kill_alls = 0, resolves = 0, multi_tag = 0;
-  uint64_t resets = 0, masked_opens = 0, complete_at_alloc = 0;
+  uint64_t resets = 0, masked_opens = 0, complete_at_alloc = 0, opener_commits = 0;
 };
 
 class Bench {
@@ -350,11 +350,12 @@ class Bench {
         ull(stats_.reg_stalls), ull(stats_.commits), ull(stats_.traps));
     std::printf(
         "tag kills %llu, kills of closed tags %llu, kill-alls %llu, resolves %llu, multi-tag opens %llu, "
-        "masked opens %llu, resets %llu\n",
+        "masked opens %llu, resets %llu, openers committed in their resolve cycle %llu\n",
         ull(stats_.tag_kills), ull(stats_.empty_kills), ull(stats_.kill_alls), ull(stats_.resolves),
-        ull(stats_.multi_tag), ull(stats_.masked_opens), ull(stats_.resets));
+        ull(stats_.multi_tag), ull(stats_.masked_opens), ull(stats_.resets), ull(stats_.opener_commits));
     bool covered = stats_.fallbacks > 0 && stats_.traps > 0 && stats_.tag_kills > 0 && stats_.kill_alls > 0 &&
-                   stats_.multi_tag > 0 && stats_.reg_stalls > 0 && stats_.masked_opens > 0;
+                   stats_.multi_tag > 0 && stats_.reg_stalls > 0 && stats_.masked_opens > 0 &&
+                   stats_.opener_commits > 0;
     if (!covered) {
       std::printf("FAIL: a scenario was never reached\n");
       return 1;
@@ -482,14 +483,26 @@ class Bench {
         while (!((uop_.tags >> resolve_tag) & 1));
       }
     }
+    bool head_ready = !rob_.empty() && rob_.front().ready_cycle <= cycle_;
+    for (int tag = 0; tag < kCheckpoints; tag++)
+      if (head_ready && model_.ckpt[tag].valid && model_.ckpt[tag].rob_id == rob_.front().rob_id &&
+          chance(20)) {
+        resolve_valid = true;
+        resolve_tag = unsigned(tag);
+      }
     if (kill_valid && resolve_valid && resolve_tag == kill_tag) resolve_valid = false;
 
-    // Host commit of the oldest entry, never past an open checkpoint opener
+    // Host commit of the oldest entry, never past an opener whose tag stays
+    // open after this cycle. Rename sees the commit one cycle later.
     bool commit_now = false;
-    if (!rob_.empty() && rob_.front().ready_cycle <= cycle_ && chance(60)) {
+    bool commit_opener = false;
+    if (head_ready && chance(60)) {
       commit_now = true;
-      for (int tag = 0; tag < kCheckpoints; tag++)
-        if (model_.ckpt[tag].valid && model_.ckpt[tag].rob_id == rob_.front().rob_id) commit_now = false;
+      for (int tag = 0; tag < kCheckpoints; tag++) {
+        if (!model_.ckpt[tag].valid || model_.ckpt[tag].rob_id != rob_.front().rob_id) continue;
+        commit_opener = true;
+        if (!resolve_valid || resolve_tag != unsigned(tag)) commit_now = false;
+      }
     }
 
     bool rob_ready = rob_.size() < size_t(kRobEntries) && chance(90);
@@ -622,6 +635,7 @@ class Bench {
       next_commit.vd_old = oldest.vd_old;
       rob_.pop_front();
       stats_.commits++;
+      if (commit_opener) stats_.opener_commits++;
       if (oldest.trap) {
         stats_.traps++;
         rob_.clear();

@@ -61,6 +61,8 @@ module ncv_rob_tb
     input  logic        kill_valid_i,
     input  logic        kill_all_i,
     input  logic [ 1:0] kill_tag_i,
+    input  logic        resolve_valid_i,
+    input  logic [ 1:0] resolve_tag_i,
     input  logic [ 3:0] ckpt_valid_i,
     input  logic [23:0] ckpt_rob_id_i,
 
@@ -125,26 +127,28 @@ module ncv_rob_tb
   end
 
   ncv_rob u_rob (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_valid_i (alloc_valid_i),
-      .alloc_ready_o (alloc_ready_o),
-      .alloc_i       (alloc),
-      .tail_id_o     (tail_id_o),
-      .status_valid_i(status_valid),
-      .status_i      (status),
-      .vrf_wb_i      (vrf_wb),
-      .cmpl_valid_o  (cmpl_valid_o),
-      .cmpl_ready_i  (cmpl_ready_i),
-      .cmpl_o        (cmpl),
-      .commit_i      (commit_i),
-      .kill_valid_i  (kill_valid_i),
-      .kill_all_i    (kill_all_i),
-      .kill_tag_i    (kill_tag_i),
-      .ckpt_valid_i  (ckpt_valid_i),
-      .ckpt_rob_id_i (ckpt_rob_id_i),
-      .commit_o      (commit),
-      .flush_o       (flush)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_ready_o  (alloc_ready_o),
+      .alloc_i        (alloc),
+      .tail_id_o      (tail_id_o),
+      .status_valid_i (status_valid),
+      .status_i       (status),
+      .vrf_wb_i       (vrf_wb),
+      .cmpl_valid_o   (cmpl_valid_o),
+      .cmpl_ready_i   (cmpl_ready_i),
+      .cmpl_o         (cmpl),
+      .commit_i       (commit_i),
+      .kill_valid_i   (kill_valid_i),
+      .kill_all_i     (kill_all_i),
+      .kill_tag_i     (kill_tag_i),
+      .resolve_valid_i(resolve_valid_i),
+      .resolve_tag_i  (resolve_tag_i),
+      .ckpt_valid_i   (ckpt_valid_i),
+      .ckpt_rob_id_i  (ckpt_rob_id_i),
+      .commit_o       (commit),
+      .flush_o        (flush)
   );
 
   assign cmpl_rob_idx_o      = cmpl.rob_idx;

@@ -70,6 +70,7 @@ struct Ckpt {
 struct Stats {
   uint64_t allocs = 0, reports = 0, commits = 0, traps = 0, trims = 0, hw_errors = 0;
   uint64_t tag_kills = 0, kill_alls = 0, stale_kills = 0, late_events = 0, blocked = 0;
+  uint64_t resolves = 0, opener_commits = 0;
 };
 
 class Bench {
@@ -94,8 +95,10 @@ class Bench {
                 ull(stats_.traps), ull(stats_.trims), ull(stats_.hw_errors));
     std::printf("tag kills %llu, kill-alls %llu, stale tag kills %llu, events in the flush cycle %llu\n",
                 ull(stats_.tag_kills), ull(stats_.kill_alls), ull(stats_.stale_kills), ull(stats_.late_events));
+    std::printf("resolves %llu, openers committed in their resolve cycle %llu\n", ull(stats_.resolves),
+                ull(stats_.opener_commits));
     bool covered = stats_.traps && stats_.trims && stats_.hw_errors && stats_.tag_kills && stats_.kill_alls &&
-                   stats_.stale_kills && stats_.late_events && stats_.blocked;
+                   stats_.stale_kills && stats_.late_events && stats_.blocked && stats_.opener_commits;
     if (!covered) {
       std::printf("FAIL: a scenario was never reached\n");
       return 1;
@@ -125,6 +128,7 @@ class Bench {
     dut_->alloc_valid_i = 0;
     dut_->commit_i = 0;
     dut_->kill_valid_i = 0;
+    dut_->resolve_valid_i = 0;
     dut_->cmpl_ready_i = 0;
     for (int port = 0; port < kStatusPorts; port++) dut_->status_valid_i[port] = 0;
     for (int bank = 0; bank < kBanks; bank++) dut_->wb_valid_i[bank] = 0;
@@ -181,13 +185,32 @@ class Bench {
       kill_tag = pick(kCheckpoints);
     }
 
-    // Host commit of the oldest reported entry, never an open opener, and
-    // never one that a kill in this cycle discards
+    // Host resolve, often of a tag the oldest entry opened, and never of
+    // the tag killed in this cycle
+    bool resolve_valid = false;
+    unsigned resolve_tag = 0;
+    for (int tag = 0; tag < kCheckpoints; tag++)
+      if (reported_ > 0 && ckpt_[tag].valid && ckpt_[tag].id == rob_.front().id && chance(30)) {
+        resolve_valid = true;
+        resolve_tag = unsigned(tag);
+      }
+    if (!resolve_valid && chance(5)) {
+      resolve_valid = true;
+      resolve_tag = pick(kCheckpoints);
+    }
+    if (kill_valid && !kill_all && resolve_tag == kill_tag) resolve_valid = false;
+
+    // Host commit of the oldest reported entry, never an opener whose tag
+    // stays open after this cycle, so never one that a kill discards
     bool commit = false;
+    bool opener = false;
     if (reported_ > 0 && chance(50)) {
       commit = true;
-      for (const auto& ckpt : ckpt_)
-        if (ckpt.valid && ckpt.id == rob_.front().id) commit = false;
+      for (int tag = 0; tag < kCheckpoints; tag++) {
+        if (!ckpt_[tag].valid || ckpt_[tag].id != rob_.front().id) continue;
+        opener = true;
+        if (!resolve_valid || resolve_tag != unsigned(tag)) commit = false;
+      }
     }
 
     // Allocation, held off in the cycles rename would stall
@@ -279,6 +302,8 @@ class Bench {
     dut_->kill_valid_i = kill_valid;
     dut_->kill_all_i = kill_all;
     dut_->kill_tag_i = kill_tag;
+    dut_->resolve_valid_i = resolve_valid;
+    dut_->resolve_tag_i = resolve_tag;
     dut_->ckpt_valid_i = ckpt_valid;
     dut_->ckpt_rob_id_i = uint32_t(ckpt_ids);
     dut_->eval();
@@ -368,6 +393,7 @@ class Bench {
       reported_--;
       head_ = (head_ + 1) & kIdMask;
       stats_.commits++;
+      if (opener) stats_.opener_commits++;
       if (expect_commit_flush_) {
         discard_all = true;
         stats_.traps++;
@@ -416,7 +442,10 @@ class Bench {
         if (ckpt.valid && (ckpt.id == opener || rob_older(opener, ckpt.id))) ckpt.valid = false;
     }
     if (expect_commit_valid_ && expect_commit_flush_) free_ckpt_after_commit_ = true;
-    if (chance(5)) ckpt_[pick(kCheckpoints)].valid = false;
+    if (resolve_valid) {
+      ckpt_[resolve_tag].valid = false;
+      stats_.resolves++;
+    }
     if (alloc && !discard_all && chance(15)) {
       unsigned tag = pick(kCheckpoints);
       if (!ckpt_[tag].valid && index_of(fresh.id) >= 0) ckpt_[tag] = Ckpt{true, fresh.id};
