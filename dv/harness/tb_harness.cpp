@@ -58,6 +58,7 @@ struct Harness::Record {
   bool          reported   = false;
   RtlCompletion completion;
   uint64_t      commit_at  = 0;
+  bool          pair       = false;  // a trap commit that waits for a branch event
 };
 
 struct Harness::Branch {
@@ -67,6 +68,7 @@ struct Harness::Branch {
   bool     mispredict  = false;
   uint64_t event_cycle = 0;
   size_t   resume_prog = 0;
+  bool     pair        = false;  // a resolve that waits for a kill or its opener
 };
 
 struct Harness::ReadTxn {
@@ -107,7 +109,6 @@ Harness::Harness(int argc, char **argv, uint64_t seed)
     else if (std::strncmp(argv[k], "+commit_same=", 13) == 0) commit_same_override = std::atof(argv[k] + 13);
     else if (std::strncmp(argv[k], "+apb_delay=", 11) == 0) apb_delay = unsigned(std::atoi(argv[k] + 11));
     else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
-    else if (std::strcmp(argv[k], "+resolve_commit_same") == 0) resolve_commit_same = true;
   top_.reset(new Vncv_tb(context_.get()));
   model_memory.on_write = [this](uint64_t paddr, uint8_t value) {
     pending_bytes_[paddr].push_back(PendingByte{current_seq_, value, current_unordered_});
@@ -212,6 +213,7 @@ void Harness::reset(unsigned cycles, bool with_axi) {
   mmu_txns_.clear();
   slot_busy_[0] = slot_busy_[1] = false;
   dispatch_pending_ = false;
+  pending_tags_     = 0;
   wrong_path_mode_  = false;
   next_rob_         = 0;
   if (with_axi) {
@@ -313,58 +315,95 @@ void Harness::host_drive() {
     return;
   }
 
-  // Branch events and kills
+  // Directed operations
+  resolving_    = false;
+  resolved_seq_ = UINT64_MAX;
+  if (directed_cycle) {
+    const HostCycle &directed = *directed_cycle;
+    if (directed.kill_all) inject = Injection{false, true, 0};
+    else if (directed.kill >= 0) inject = Injection{true, false, unsigned(directed.kill)};
+    if (directed.resolve >= 0) resolve_tag(unsigned(directed.resolve));
+  }
+
+  // Kills. A kill-all waits while the unit would accept a waiting dispatch,
+  // because that instruction would survive the kill-all out of program order.
   bool killing = false;
-  resolving_   = false;
   if (inject) {
     top_->kill_valid_i = 1;
     top_->kill_all_i   = inject->kill_all;
     top_->kill_tag_i   = inject->tag;
     killing            = true;
   } else if (host.kill_all_rate > 0 && rng.chance(host.kill_all_rate) && !records_.empty() &&
-             !(dispatch_pending_ && (pending_wrong_ || (pending_tags_ | forced_tags_)))) {
+             !(dispatch_pending_ &&
+               (pending_wrong_ || (pending_tags_ | forced_tags_) || top_->dispatch_ready_o))) {
     inject             = Injection{false, true, 0};
     top_->kill_valid_i = 1;
     top_->kill_all_i   = 1;
     killing            = true;
-  } else {
-    for (size_t k = 0; k < branches_.size(); k++) {
-      Branch &branch = branches_[k];
-      if (!branch.placed || cycle_ < branch.event_cycle) continue;
-      if (branch.mispredict) {
-        if (dispatch_pending_ && pending_wrong_) {
-          wrong_left_ = 0;
-          continue;
-        }
-        inject             = Injection{true, false, branch.tag};
-        top_->kill_valid_i = 1;
-        top_->kill_tag_i   = branch.tag;
-        killing            = true;
-      } else {
-        top_->resolve_valid_i = 1;
-        top_->resolve_tag_i   = branch.tag;
-        resolving_ = true;
-        if (verbose) std::printf("%8llu resolve tag %u\n", (unsigned long long)cycle_, branch.tag);
-        branches_.erase(branches_.begin() + long(k));
-      }
-      break;
+  }
+
+  // Branch events, at most one kill and one resolve a cycle
+  for (size_t k = 0; k < branches_.size() && !directed_cycle && !killing; k++) {
+    Branch &branch = branches_[k];
+    if (!branch.placed || !branch.mispredict || cycle_ < branch.event_cycle) continue;
+    if (dispatch_pending_ && pending_wrong_) {
+      wrong_left_ = 0;
+      continue;
     }
+    inject             = Injection{true, false, branch.tag};
+    top_->kill_valid_i = 1;
+    top_->kill_tag_i   = branch.tag;
+    killing            = true;
+  }
+  for (size_t k = 0; k < branches_.size() && !directed_cycle && !resolving_; k++) {
+    const Branch &branch = branches_[k];
+    if (!branch.placed || branch.mispredict || cycle_ < branch.event_cycle) continue;
+    bool opener_next = !records_.empty() && records_.front().seq == branch.open_seq &&
+                       records_.front().reported;
+    if (branch.pair && !killing && !opener_next && cycle_ < branch.event_cycle + host.pair_window)
+      continue;
+    resolve_tag(branch.tag);
   }
   top_->cmpl_ready_i = cmpl_ready_now_;
 
   // Dispatch stops once an instruction that discards younger ones has been
-  // reported, and the window stays below the ROB size
+  // reported, unless the test asks for more, and the window stays below the
+  // ROB size
   bool flush_reported = false;
   for (const Record &record : records_)
-    if (record.reported &&
+    if (record.reported && !host.dispatch_after_trap &&
         (record.completion.exc || record.completion.vl_trim || record.completion.hw_err))
       flush_reported = true;
   if (killing && inject && inject->kill && !inject->kill_all) {
     for (const Branch &branch : branches_)
       if (branch.tag == inject->tag && branch.mispredict) wrong_path_mode_ = false;
   }
-  if (!dispatch_pending_ && !flush_reported && records_.size() < max_in_flight &&
-      !(killing && inject && inject->kill_all) && !rng.chance(host.dispatch_gap)) {
+  // The host may restart in the kill-all cycle itself, from the oldest
+  // program instruction that the kill-all discards
+  bool kill_all_now = killing && inject && inject->kill_all;
+  restart_now_      = false;
+  if (kill_all_now && !dispatch_pending_ && !directed_cycle && rng.chance(0.5)) {
+    size_t resume = next_prog_;
+    for (const Record &record : records_)
+      if (!record.wrong) {
+        resume = size_t(record.prog);
+        break;
+      }
+    if (resume < program.size()) {
+      bool wrong        = false;
+      wrong_path_mode_  = false;
+      next_prog_        = resume;
+      pending_request_  = next_request(wrong);
+      pending_wrong_    = false;
+      pending_prog_     = int(resume);
+      pending_tags_     = 0;
+      dispatch_pending_ = true;
+      next_prog_        = resume + 1;
+      restart_now_      = true;
+    }
+  }
+  if (!dispatch_pending_ && !flush_reported && records_.size() < max_in_flight && !kill_all_now &&
+      !rng.chance(host.dispatch_gap)) {
     bool can_dispatch = wrong_path_mode_ ? (wrong_left_ > 0 && wrong_path)
                                          : next_prog_ < program.size();
     // No branch opens in a kill cycle, because the kill would drop its record
@@ -379,6 +418,7 @@ void Harness::host_drive() {
         branch.mispredict  = wrong_path && rng.chance(host.mispredict);
         branch.event_cycle = cycle_ + rng.range(4, host.resolve_max_delay);
         branch.resume_prog = next_prog_;
+        branch.pair        = rng.chance(host.pair_events);
         branches_.push_back(branch);
         pending_tags_ |= 1u << tag;
         if (branch.mispredict) {
@@ -412,6 +452,20 @@ void Harness::host_drive() {
   top_->tags_i           = pending_tags_ | forced_tags_;
 }
 
+// Frees the tag on the pins and in the host's branch list
+void Harness::resolve_tag(unsigned tag) {
+  top_->resolve_valid_i = 1;
+  top_->resolve_tag_i   = tag;
+  resolving_            = true;
+  if (verbose) std::printf("%8llu resolve tag %u\n", (unsigned long long)cycle_, tag);
+  for (size_t k = 0; k < branches_.size(); k++)
+    if (branches_[k].tag == tag) {
+      if (branches_[k].placed) resolved_seq_ = branches_[k].open_seq;
+      branches_.erase(branches_.begin() + long(k));
+      break;
+    }
+}
+
 // Decided after the outputs settle, so a commit can take the completion
 // reported in the same cycle
 void Harness::host_decide_commit() {
@@ -420,28 +474,40 @@ void Harness::host_decide_commit() {
     top_->commit_i = 0;
     return;
   }
+  if (directed_cycle) {
+    commit_now_    = directed_cycle->commit;
+    top_->commit_i = commit_now_;
+    return;
+  }
   const Record &oldest = records_.front();
-  bool          blocked = oldest.wrong;
+  bool          blocked = oldest.wrong || hold_commits;
   for (const Branch &branch : branches_)
     if (branch.placed && oldest.seq >= branch.open_seq) blocked = true;
-  bool flush_type = oldest.reported && (oldest.completion.exc || oldest.completion.vl_trim ||
-                                        oldest.completion.hw_err);
-  if (inject && flush_type) blocked = true;
 
-  // No commit in a resolve cycle unless +resolve_commit_same is given,
-  // because a resolve and a commit of the tag's opener in one cycle have
-  // no defined outcome yet.
-  if (resolving_ && !resolve_commit_same) blocked = true;
+  // A trap commit discards the dispatch of its cycle, and a kill-all lets
+  // that dispatch survive, so the host waits a cycle with the trap commit
+  bool trap_now = oldest.reported ? (oldest.completion.exc || oldest.completion.vl_trim ||
+                                     oldest.completion.hw_err)
+                                  : (top_->cmpl_exc_o || top_->cmpl_vl_trim_o || top_->cmpl_hw_err_o);
+  bool kill_all = inject && inject->kill_all;
+  if (trap_now && kill_all && top_->dispatch_valid_i) blocked = true;
 
+  // A restart in the kill-all cycle begins with the oldest instruction,
+  // which must then stay uncommitted
+  if (restart_now_) blocked = true;
+  if (oldest.pair && !inject && !resolving_ && !branches_.empty() &&
+      cycle_ < oldest.commit_at + host.pair_window)
+    blocked = true;
+
+  // The opener of a tag resolved now is committed with it once reported
+  bool opener_resolved = resolving_ && resolved_seq_ == oldest.seq;
 
   if (!blocked) {
-    if (oldest.reported && cycle_ >= oldest.commit_at) {
+    if (oldest.reported && (cycle_ >= oldest.commit_at || opener_resolved)) {
       commit_now_ = true;
     } else if (!oldest.reported && top_->cmpl_valid_o && cmpl_ready_now_ &&
                rng.chance(commit_same_override >= 0 ? commit_same_override : host.commit_same_cycle)) {
-      // Only an ordinary completion is committed in its own cycle here
-      bool ordinary = !top_->cmpl_exc_o && !top_->cmpl_vl_trim_o && !top_->cmpl_hw_err_o;
-      commit_now_   = ordinary || !inject;
+      commit_now_ = true;
     }
   }
   top_->commit_i = commit_now_;
@@ -478,6 +544,8 @@ void Harness::sample_and_update() {
     std::printf("%8llu commit rob %u\n", (unsigned long long)cycle_, records_.front().rob);
   bool kill_now = inject.has_value() && !in_reset_;
   Injection kill = kill_now ? *inject : Injection{};
+  if (!in_reset_) note_host_cycle(completion, kill_now, kill);
+  directed_cycle.reset();
 
   if (on_sample && !in_reset_) on_sample();
 
@@ -544,6 +612,7 @@ void Harness::sample_and_update() {
   if (kill_now && kill.kill_all && dispatch_pending_ && !pending_wrong_) {
     if (dispatched) {
       next_prog_ = size_t(pending_prog_) + 1;
+      kill_all_dispatches++;
     } else {
       dispatch_pending_ = false;
       pending_tags_     = 0;
@@ -620,6 +689,8 @@ int64_t Harness::on_completion(const RtlCompletion &completion) {
   target->reported   = true;
   target->completion = completion;
   target->commit_at  = cycle_ + rng.range(1, std::max(1u, host.commit_max_delay));
+  if (!branches_.empty() && (completion.exc || completion.vl_trim || completion.hw_err))
+    target->pair = rng.chance(host.pair_events);
   if (target->prog >= 0) {
     if (cmpl_cycles.size() <= size_t(target->prog)) cmpl_cycles.resize(target->prog + 1);
     cmpl_cycles[target->prog] = cycle_;
@@ -830,6 +901,44 @@ void Harness::open_branch(unsigned tag, bool mispredict, unsigned wrong_count) {
 void Harness::fire_branch_events() {
   for (Branch &branch : branches_) branch.event_cycle = cycle_;
 }
+
+// Names the commit, resolve and kill of this cycle before they apply
+void Harness::note_host_cycle(const RtlCompletion &completion, bool kill_now, const Injection &kill) {
+  std::vector<std::string> parts;
+  if (commit_now_ && !records_.empty()) {
+    const Record        &oldest = records_.front();
+    const RtlCompletion &seen   = oldest.reported ? oldest.completion : completion;
+    bool trap   = seen.exc || seen.vl_trim || seen.hw_err;
+    bool opener = resolving_ && resolved_seq_ == oldest.seq;
+    parts.push_back(std::string(trap ? "trap commit" : "commit") + (opener ? " of the opener" : ""));
+  }
+  if (resolving_) {
+    bool inside = false;
+    for (const Branch &branch : branches_)
+      if (kill_now && !kill.kill_all && branch.tag == kill.tag && branch.placed &&
+          resolved_seq_ != UINT64_MAX && resolved_seq_ > branch.open_seq)
+        inside = true;
+    parts.push_back(inside ? "resolve inside the kill" : "resolve");
+  }
+  if (kill_now) parts.push_back(kill.kill_all ? "kill-all" : "kill");
+
+  last_host_cycle.clear();
+  for (const std::string &part : parts)
+    last_host_cycle += (last_host_cycle.empty() ? "" : " + ") + part;
+  if (parts.size() >= 2) host_cycles[last_host_cycle]++;
+}
+
+void Harness::print_host_cycles() const {
+  for (auto &entry : host_cycles)
+    std::printf("host cycle %5u %s\n", entry.second, entry.first.c_str());
+}
+
+bool Harness::dispatch_idle() const {
+  bool more = wrong_path_mode_ ? (wrong_left_ > 0 && wrong_path) : next_prog_ < program.size();
+  return !dispatch_pending_ && !more;
+}
+
+bool Harness::oldest_reported() const { return !records_.empty() && records_.front().reported; }
 
 bool Harness::program_done() const {
   return next_prog_ >= program.size() && records_.empty() && !dispatch_pending_;

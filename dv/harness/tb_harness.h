@@ -49,15 +49,22 @@ struct MmuConfig {
 };
 
 struct HostConfig {
-  double   dispatch_gap      = 0.3;   // chance of an idle dispatch cycle
-  double   cmpl_ready        = 0.9;
-  double   commit_same_cycle = 0.5;   // commit in the completion cycle
-  unsigned commit_max_delay  = 8;
-  double   branch_rate       = 0.0;   // chance per dispatch of a predicted branch
-  double   mispredict        = 0.5;
-  unsigned wrong_path_max    = 6;
-  unsigned resolve_max_delay = 40;
-  double   kill_all_rate     = 0.0;   // chance per cycle
+  double   dispatch_gap        = 0.3;    // chance of an idle dispatch cycle
+  double   cmpl_ready          = 0.9;
+  double   commit_same_cycle   = 0.5;    // commit in the completion cycle
+  unsigned commit_max_delay    = 8;
+  double   branch_rate         = 0.0;    // chance per dispatch of a predicted branch
+  double   mispredict          = 0.5;
+  unsigned wrong_path_max      = 6;
+  unsigned resolve_max_delay   = 40;
+  double   kill_all_rate       = 0.0;    // chance per cycle
+  bool     dispatch_after_trap = false;  // keep dispatching once a trap is reported
+
+  // Chance that a resolve or a trap commit waits up to pair_window cycles
+  // for an operation to share its cycle: a resolve for a kill or for its
+  // opener to reach the head, a trap commit for a kill or a resolve
+  double   pair_events         = 0.5;
+  unsigned pair_window         = 8;
 };
 
 // ----------------------------------------------------------------------------
@@ -160,8 +167,34 @@ class Harness {
   std::optional<Injection> inject;
   unsigned                 committed_count() const { return committed_; }
   unsigned                 withdrawn_count() const { return withdrawn_; }
+  unsigned                 kill_all_dispatches = 0;  // taken in a kill-all cycle
   size_t                   next_program_index() const { return next_prog_; }
   void set_dispatch_tags(unsigned tags) { forced_tags_ = tags; }
+
+  // Commit, resolve and kill of one cycle chosen by a directed test. They
+  // replace the host model's own on the next step(), and a commit takes the
+  // oldest instruction.
+  struct HostCycle {
+    bool commit   = false;
+    int  resolve  = -1;  // tag, or -1
+    int  kill     = -1;  // tag, or -1
+    bool kill_all = false;
+  };
+  std::optional<HostCycle> directed_cycle;
+
+  // The host model commits nothing of its own accord while set
+  bool hold_commits = false;
+
+  // Nothing left to dispatch, on the correct or the wrong path
+  bool dispatch_idle() const;
+  bool oldest_reported() const;
+
+  // Cycles with two or more of commit, resolve, kill and kill-all, by name
+  // ("trap commit of the opener + resolve + kill-all"), and the name of the
+  // last cycle with any of them
+  std::map<std::string, unsigned> host_cycles;
+  std::string                     last_host_cycle;
+  void                            print_host_cycles() const;
 
   // Directed branches: opens one on the next dispatch, with wrong_count
   // wrong-path instructions when mispredicted, and fires its resolve or kill
@@ -176,9 +209,6 @@ class Harness {
 
   // +commit_same=P overrides the chance of a commit in the completion cycle
   double commit_same_override = -1.0;
-
-  // +resolve_commit_same allows a commit in the cycle of a resolve
-  bool resolve_commit_same = false;
 
   // +apb_delay=N delays the first APB access of reset_apb by N cycles
   unsigned apb_delay = 0;
@@ -240,6 +270,8 @@ class Harness {
   bool     commit_oldest();
   void     discard_from(size_t position);
   void     handle_trap(const Record &record, const ncv::Completion &expected);
+  void     resolve_tag(unsigned tag);
+  void     note_host_cycle(const RtlCompletion &completion, bool kill_now, const Injection &kill);
   ncv::Request next_request(bool &wrong);
   void     apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe);
   void     compare_completion(const Record &record, const ncv::Completion &expected,
@@ -267,7 +299,9 @@ class Harness {
   unsigned                        pending_tags_  = 0;
   std::map<size_t, uint64_t>      restart_vstart_;
   bool                            commit_now_   = false;
+  bool                            restart_now_  = false;
   bool                            resolving_    = false;
+  uint64_t                        resolved_seq_ = UINT64_MAX;  // opener of the tag resolved now
   bool                            cmpl_ready_now_ = false;
   unsigned                        forced_tags_  = 0;
   bool                            wrong_path_mode_ = false;

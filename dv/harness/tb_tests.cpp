@@ -483,7 +483,9 @@ bool test_random_spec(Harness &h) {
   }
   dump_registers(h);
   bool passed = finish(h);
-  std::printf("dispatches withdrawn after a kill-all: %u\n", h.withdrawn_count());
+  std::printf("dispatches withdrawn after a kill-all: %u, taken in its cycle: %u\n",
+              h.withdrawn_count(), h.kill_all_dispatches);
+  h.print_host_cycles();
   return passed;
 }
 
@@ -567,11 +569,18 @@ bool test_axi_errors(Harness &h) {
 
 // Resets in mid-traffic: unit and interconnect together with reads in
 // flight, then the unit alone once memory is idle. Each reset is followed by
-// an APB access in its first cycle and a checked run.
+// an APB access in its first cycle and a checked run. Branches are predicted
+// throughout, so resets also meet open checkpoints and wrong-path loads.
 bool test_reset_traffic(Harness &h) {
   standard_map(h);
   fill_data(h);
   init_registers(h);
+  h.host.branch_rate = 0.25;
+  h.wrong_path = [&h]() {
+    std::vector<ProgramEntry> filler;
+    random_memory(h, filler, false);
+    return filler.back().request;
+  };
   for (unsigned k = 0; k < 40; k++) random_memory(h, h.program, false);
   h.reset(8, true);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
@@ -583,10 +592,13 @@ bool test_reset_traffic(Harness &h) {
     bool with_axi = round == 0;
     if (round == 2) h.reset_axi_only(4);
     else h.reset(4, with_axi);
+
+    // The rest of the interrupted program is dropped before the host can
+    // dispatch from it again
+    h.new_program();
     bool slverr = true;
     h.apb_read(0x000, &slverr);
     h.checker.expect(!slverr, h.cycle(), "APB read in the first cycle after reset");
-    h.new_program();
     init_registers(h);
     for (unsigned k = 0; k < 20; k++) random_memory(h, h.program, true);
     dump_registers(h);
@@ -596,6 +608,7 @@ bool test_reset_traffic(Harness &h) {
     h.final_checks();
     if (h.checker.failed()) break;
   }
+  h.print_host_cycles();
   return !h.checker.failed();
 }
 
@@ -898,6 +911,163 @@ bool test_kill_gather(Harness &h) {
   h.run_until_done();
   if (!h.checker.failed()) h.final_checks();
   h.expect_forms_executed({"unordered indexed load"});
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Commit, resolve and kill in one cycle
+// ----------------------------------------------------------------------------
+
+enum class CommitKind { None, Older, Opener, TrapOlder, TrapOpener };
+enum class KillKind { None, Tag, All };
+
+struct HostCombination {
+  const char *name;
+  CommitKind  commit;
+  bool        resolve;
+  KillKind    kill;
+  bool        inside;  // the resolved opener is younger than the killed one
+};
+
+// Every legal cycle with two or more operations, named as the harness names
+// the cycle it drives
+const HostCombination kHostCombinations[] = {
+    {"resolve + kill",
+     CommitKind::None,       true,  KillKind::Tag,  false},
+    {"resolve inside the kill + kill",
+     CommitKind::None,       true,  KillKind::Tag,  true},
+    {"resolve + kill-all",
+     CommitKind::None,       true,  KillKind::All,  false},
+    {"commit + resolve",
+     CommitKind::Older,      true,  KillKind::None, false},
+    {"commit + kill",
+     CommitKind::Older,      false, KillKind::Tag,  false},
+    {"commit + kill-all",
+     CommitKind::Older,      false, KillKind::All,  false},
+    {"commit + resolve + kill",
+     CommitKind::Older,      true,  KillKind::Tag,  false},
+    {"commit + resolve inside the kill + kill",
+     CommitKind::Older,      true,  KillKind::Tag,  true},
+    {"commit + resolve + kill-all",
+     CommitKind::Older,      true,  KillKind::All,  false},
+    {"commit of the opener + resolve",
+     CommitKind::Opener,     true,  KillKind::None, false},
+    {"commit of the opener + resolve + kill",
+     CommitKind::Opener,     true,  KillKind::Tag,  false},
+    {"commit of the opener + resolve + kill-all",
+     CommitKind::Opener,     true,  KillKind::All,  false},
+    {"trap commit + resolve",
+     CommitKind::TrapOlder,  true,  KillKind::None, false},
+    {"trap commit + kill",
+     CommitKind::TrapOlder,  false, KillKind::Tag,  false},
+    {"trap commit + kill-all",
+     CommitKind::TrapOlder,  false, KillKind::All,  false},
+    {"trap commit + resolve + kill",
+     CommitKind::TrapOlder,  true,  KillKind::Tag,  false},
+    {"trap commit + resolve + kill-all",
+     CommitKind::TrapOlder,  true,  KillKind::All,  false},
+    {"trap commit of the opener + resolve",
+     CommitKind::TrapOpener, true,  KillKind::None, false},
+    {"trap commit of the opener + resolve + kill",
+     CommitKind::TrapOpener, true,  KillKind::Tag,  false},
+    {"trap commit of the opener + resolve + kill-all",
+     CommitKind::TrapOpener, true,  KillKind::All,  false},
+};
+
+// Steps until condition holds, at most limit cycles
+bool step_until(Harness &h, const std::function<bool()> &condition, unsigned limit,
+                const std::string &what) {
+  for (unsigned k = 0; k < limit && !condition(); k++) h.step();
+  h.checker.expect(condition(), h.cycle(), what);
+  return condition();
+}
+
+// Each combination is driven twice on its own window: an older instruction,
+// the opener of the resolved tag, a younger one and a mispredicted branch
+// whose wrong path the kill discards. Killed tags have wrong-path
+// instructions, so a discard the unit misses shows in the register dump.
+bool test_commit_resolve_kill(Harness &h) {
+  standard_map(h);
+  fill_data(h);
+  init_registers(h);
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  if (h.checker.failed()) return false;
+  h.host.dispatch_after_trap = true;
+
+  // The resolved opener inside a kill is the second wrong-path instruction
+  int      inside_tag  = -1;
+  unsigned wrong_calls = 0;
+  h.wrong_path = [&]() {
+    if (++wrong_calls == 2 && inside_tag >= 0) h.open_branch(unsigned(inside_tag), false, 0);
+    return random_int(h.rng, 0.0, IntMix::Alu);
+  };
+  auto alu     = [&h]() { return random_int(h.rng, 0.0, IntMix::Alu); };
+  auto illegal = []() { return make(opv(0x01, IVV, 3, 2, 1), 64, 0, 8); };  // reserved funct6
+  auto push    = [&h](const ncv::Request &r) {
+    h.program.push_back({r});
+    return step_until(h, [&h]() { return h.dispatch_idle(); }, 2000, "dispatch never went idle");
+  };
+
+  unsigned number = 0;
+  for (unsigned round = 0; round < 2 && !h.checker.failed(); round++) {
+    for (const HostCombination &c : kHostCombinations) {
+      unsigned resolved = number % 4;
+      unsigned killed   = (number + 1 + round) % 4;
+      number++;
+      h.hold_commits = true;
+
+      // Window in program order
+      if (c.commit == CommitKind::Older) push(alu());
+      if (c.commit == CommitKind::TrapOlder) push(illegal());
+      if (c.resolve && !c.inside) {
+        h.open_branch(resolved, false, 0);
+        push(c.commit == CommitKind::TrapOpener ? illegal() : alu());
+      }
+      push(alu());
+      if (c.kill == KillKind::None) {
+        push(alu());
+      } else {
+        wrong_calls = 0;
+        inside_tag  = c.inside ? int(resolved) : -1;
+        h.open_branch(killed, true, 3);
+        step_until(h, [&h]() { return h.dispatch_idle(); }, 2000, "wrong path never dispatched");
+        inside_tag = -1;
+      }
+      if (c.commit != CommitKind::None)
+        step_until(h, [&h]() { return h.oldest_reported(); }, 2000,
+                   std::string(c.name) + ": oldest never reported");
+      for (uint64_t wait = h.rng.below(8); wait > 0; wait--) h.step();
+      if (h.checker.failed()) break;
+
+      // The cycle itself
+      Harness::HostCycle cycle;
+      cycle.commit     = c.commit != CommitKind::None;
+      cycle.resolve    = c.resolve ? int(resolved) : -1;
+      cycle.kill       = c.kill == KillKind::Tag ? int(killed) : -1;
+      cycle.kill_all   = c.kill == KillKind::All;
+      h.directed_cycle = cycle;
+      unsigned committed = h.committed_count();
+      h.step();
+      h.checker.expect(h.last_host_cycle == c.name, h.cycle(),
+                       "drove " + h.last_host_cycle + ", expected " + c.name);
+      h.checker.expect(h.committed_count() == committed + (cycle.commit ? 1 : 0), h.cycle(),
+                       std::string(c.name) + ": commit count");
+
+      // Everything left commits, the discarded instructions dispatched again
+      h.hold_commits = false;
+      h.run_until_done();
+    }
+  }
+
+  dump_registers(h);
+  h.run_until_done();
+  if (!h.checker.failed()) h.final_checks();
+  h.print_host_cycles();
+  for (const HostCombination &c : kHostCombinations)
+    h.checker.expect(h.host_cycles[c.name] >= 2, h.cycle(),
+                     std::string(c.name) + " driven less than twice");
   return !h.checker.failed();
 }
 
@@ -1551,6 +1721,7 @@ const std::map<std::string, TestFunction> &tests() {
       {"policy_lmul8", test_policy_lmul8},
       {"scatter_repeat", test_scatter_repeat},
       {"kill_gather", test_kill_gather},
+      {"commit_resolve_kill", test_commit_resolve_kill},
       {"secded_single", test_secded_single},
       {"secded_double", test_secded_double},
       {"watchdog", test_watchdog},

@@ -1081,14 +1081,17 @@ bool test_random_fp_reduction_spec(Harness &h) {
                          int(h.rng.range(0, 3)), h.rng.chance(0.5)};
     return random_reduction(h.rng, shape, unsigned(h.rng.below(5)));
   };
-  return run_fp_reductions(h);
+  bool passed = run_fp_reductions(h);
+  h.print_host_cycles();
+  return passed;
 }
 
 // As random_fp_reduction_spec, with kill-all at random cycles as well
 bool test_random_fp_reduction_kill_all(Harness &h) {
   h.host.kill_all_rate = 0.002;
   bool passed          = test_random_fp_reduction_spec(h);
-  std::printf("dispatches withdrawn after a kill-all: %u\n", h.withdrawn_count());
+  std::printf("dispatches withdrawn after a kill-all: %u, taken in its cycle: %u\n",
+              h.withdrawn_count(), h.kill_all_dispatches);
   return passed;
 }
 

@@ -865,7 +865,7 @@ void separate_loads(Harness &h) {
 // of every form have reads in flight. The unit and the interconnect are then
 // reset. No store byte may reach AXI (the harness fails any write that no
 // committed store has pending), and a checked run of every form follows,
-// with an APB access in the first cycle after reset.
+// with an APB access in the first cycle after reset and predicted branches.
 bool test_reset_traffic_stores(Harness &h) {
   constexpr unsigned kReadWaitLimit = 2000;
   matrix_setup(h);
@@ -873,11 +873,17 @@ bool test_reset_traffic_stores(Harness &h) {
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
   h.run_until_done();
 
+  h.wrong_path = [&h]() {
+    unsigned reg = unsigned(h.rng.range(1, 31));
+    uint64_t address = kData + 8 * h.rng.below(kDataBytes / 8 - 8);
+    return make(load(64, reg, 10), 64, 0, 8, false, false, address);
+  };
   for (unsigned round = 0; round < 2 && !h.checker.failed(); round++) {
     DumpArea dump;
     h.new_program();
     for (unsigned k = 0; k < 44; k++) push_random_form(h, dump, k % unsigned(kEveryForm.size()));
     separate_loads(h);
+    h.host.branch_rate = 0.0;
     h.open_branch(0, false, 0);
     h.axi.min_latency = 100;
     h.axi.max_latency = 400;
@@ -898,19 +904,21 @@ bool test_reset_traffic_stores(Harness &h) {
 
     h.checker.expect(h.reads_outstanding() > 0, h.cycle(), "no read in flight at the reset");
     h.reset(4, true);
+    h.new_program();
     h.axi.min_latency = 10;
     h.axi.max_latency = 60;
     bool slverr = true;
     h.apb_read(NCV_RAS_ID_OFFSET, &slverr);
     h.checker.expect(!slverr, h.cycle(), "APB read in the first cycle after reset");
-    h.new_program();
     init_registers(h);
     for (unsigned k = 0; k < 44; k++) push_random_form(h, dump, k % unsigned(kEveryForm.size()));
     h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+    h.host.branch_rate = 0.25;
     h.run_until_done();
     if (h.checker.failed()) break;
     h.final_checks();
   }
+  h.print_host_cycles();
   h.expect_forms_executed(kEveryForm);
   return !h.checker.failed();
 }
