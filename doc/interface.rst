@@ -272,9 +272,9 @@ The host has four branch tags. On the first vector instruction after it
 predicts one or more branches, it sets the bit of each of their tags in the
 dispatch tag set. The unit stores the one rename snapshot taken before that
 instruction in every checkpoint named. The host reuses a tag only after it has
-resolved or killed it. It commits an instruction only in a cycle after it has
-resolved every tag that the instruction carried, and it never kills a tag
-whose instruction it has committed.
+resolved or killed it. It commits an instruction only once it has resolved
+every tag that the instruction carried, in an earlier cycle or in the cycle
+of the commit, and it never kills a tag whose instruction it has committed.
 
 5.2 Operations
 --------------
@@ -308,7 +308,54 @@ A kill discards the instruction's register writes, its pending loads and its
 buffered store data. Its AXI read IDs are reclaimed only when their responses
 arrive (section 8.3). A discarded instruction is never reported.
 
-5.3 Commit of an instruction with an exception
+5.3 Operations in one cycle
+---------------------------
+
+Commit, resolve and kill have inputs of their own, and the host may use all
+three in one cycle. The unit applies the resolve first, then the commit,
+then the kill or kill-all. An instruction dispatched in the same cycle is
+younger than all three (section 12).
+
+The following table gives the outcome of every combination. A trap commit
+is the commit of an instruction whose completion carries an exception, a
+hardware error or a trimmed vl (section 5.4).
+
+.. list-table:: Commit, resolve and kill in one cycle
+   :header-rows: 1
+
+   * - Combination
+     - Outcome
+   * - Commit and resolve
+     - The resolve frees checkpoint T, then the oldest reported instruction
+       is committed. It may be the instruction that opened T, provided every
+       other tag it carried was resolved earlier.
+   * - Commit and kill by tag
+     - The commit applies first. The kill then discards the opener of T and
+       every younger instruction.
+   * - Commit and kill-all
+     - The commit applies first, and the kill-all discards every other
+       uncommitted instruction.
+   * - Resolve and kill by tag, two tags
+     - Both apply. If the opener of the resolved tag is younger than the
+       opener of the killed tag, the kill discards it as well.
+   * - Resolve and kill-all
+     - The kill-all frees every checkpoint, the resolved one included.
+   * - Commit, resolve and kill or kill-all
+     - Resolve, commit and kill apply in that order, as in the rows above.
+       The committed instruction may be the opener of the resolved tag.
+   * - Trap commit with a resolve, a kill, a kill-all or a resolve and a
+       kill
+     - The trap commit discards every younger instruction and frees every
+       checkpoint, so the resolve and the kill have no further effect. The
+       committed instruction may be the opener of the resolved tag. With a
+       kill-all the host must not dispatch in that cycle (section 12).
+
+Two combinations are not allowed. The host must not resolve and kill the
+same tag in one cycle, because a branch has one outcome. It must not commit
+the instruction that opened the tag it kills in that cycle, because the kill
+discards that instruction. The unit's behaviour is not defined for either.
+
+5.4 Commit of an instruction with an exception
 ----------------------------------------------
 
 Reporting stops after an instruction whose completion carries an exception, a
@@ -320,14 +367,14 @@ instruction dispatched up to and including the cycle of that commit is
 discarded, and the host redispatches them afterwards with the new vstart or
 vl.
 
-5.4 Progress
+5.5 Progress
 ------------
 
 An instruction in the unit waits only for older instructions, for the host
 and for the AXI and MMU responses. A load can wait until an older store has
 been committed and written (section 8.2), and reporting stops behind an
 instruction with an exception until the host commits or kills it
-(section 5.3). The host must therefore follow two rules, or the unit can
+(section 5.4). The host must therefore follow two rules, or the unit can
 stall for good.
 
 * The host resolves or kills every tag without waiting for the completion
@@ -578,12 +625,13 @@ resource in one cycle.
 
    * - Case
      - Outcome
-   * - Commit and kill in one cycle
-     - The commit applies first. The host never kills the instruction it
-       commits in the same cycle.
-   * - Dispatch in the cycle of a kill or kill-all
-     - The instruction dispatched in the kill cycle is younger than the kill
-       and survives.
+   * - Commit, resolve and kill in one cycle
+     - The resolve applies first, then the commit, then the kill. Section 5.3
+       gives every combination and the two that are not allowed.
+   * - Dispatch in the cycle of a resolve, kill or kill-all
+     - The instruction accepted in that cycle is younger than the resolve
+       or kill. It survives the kill, and a tag it carries opens a new
+       checkpoint.
    * - Kill or resolve of a tag held only by an instruction not yet renamed
      - Acts on it there. A kill discards it and every instruction after it.
        A resolve clears the tag from its tag set.

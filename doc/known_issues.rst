@@ -21,6 +21,21 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
+   * - ``random_spec_s22``
+     - The load table of the memory read-out asserts ``a_hdr_room`` (load
+       header pushed into a full table) at cycle 1786, 18 cycles after a
+       kill. Not traced. The seed sweep below explains why the fault is
+       older than the present host model.
+   * - ``random_spec_s42``
+     - ``ncv_mem_readout`` asserts ``a_old_in_order`` (old destination beat
+       of another load) at cycle 2350. Not traced.
+   * - ``random_spec_s93``
+     - ``ncv_mem_readout`` asserts ``a_rows_in_ring`` (load rows
+       over-allocated) at cycle 3008. Not traced.
+   * - ``random_spec_s113``
+     - ``ncv_mem_ldgather`` asserts ``a_walk_rows_taken`` (strided walk
+       waits for a row after the last request of its load) at cycle 1536.
+       Not traced.
 
 2 Features not yet verified
 ===========================
@@ -57,6 +72,21 @@ are fixed, and each failing seed stays in the suite. The sweep has not been
 repeated after the fixes, and ``random_fp_reduction`` and the
 ``mem_matrix`` tests were swept with 61 seeds each.
 
+The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
+240 of ``random_spec`` were run with it and, on the same RTL, with the
+previous host model, which never committed in the cycle of a resolve. 20
+seeds fail with the present model and 23 with the previous one. Every
+failure but one is one of the four memory read-out assertions of the
+``random_spec`` rows in section 1, and each of the four occurs with both
+models. The remaining failure (seed 5 with the previous model) is the ROB
+assertion that a write-back named an entry outside its window. A probe of
+the register file write ports showed the load write port writing p4 with
+ROB id 29 at cycle 1085, 30 cycles after that id (a ``vsm.v``, which
+writes no register) was committed. By then p4 belonged to a younger
+instruction, so the fault corrupts a register and is not confined to the
+ROB check. The four seeds in section 1 stay in the
+suite.
+
 The last seed of ``reset_traffic_stores`` with no read at its reset (seed
 68) stalled in the harness, not in the unit. The test holds a branch open
 for the whole round so that no store commits, and then waited for a read.
@@ -77,10 +107,6 @@ The error collisions of the load and store buffers (two classes in one
 event, and counts above seven) are checked in the RAS and memory unit tests
 only. The harness has no bit-flip hook into those buffers, and a read
 time-out cannot be placed in the cycle of a late response from the top.
-
-The host model does not commit in the cycle of a resolve, because the
-interface does not yet order a resolve against a commit of the tag's opener
-in one cycle. The plusarg ``+resolve_commit_same`` allows it.
 
 3 Features not built
 ====================

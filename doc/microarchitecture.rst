@@ -121,6 +121,15 @@ register allocated since the snapshot, because releases are pushed at the
 write pointers. A retirement map and committed pointers restore state on a
 kill-all or after a trap.
 
+A resolve frees its checkpoint at the end of its cycle. Rename receives a
+commit from the ROB one cycle after the host gives it, so the commit of an
+opener in the cycle of its resolve finds the checkpoint already free. The
+ROB checks each host commit against the open checkpoints in the commit cycle
+itself and leaves out the tag resolved in that cycle. No datapath depends on
+the order of resolve and commit, because a resolve only clears a valid bit
+and a commit touches only the retirement map and the free-list write and
+committed pointers.
+
 3.3 Reporting and commit
 ------------------------
 

@@ -21,9 +21,16 @@ The harness contains the following models.
    * - Host
      - Dispatches a program with random gaps, takes completions with random
        ready, commits in the completion cycle or up to eight cycles later,
-       opens branch tags, dispatches wrong-path instructions, kills by tag or
-       kill-all, and restarts from vstart after a trap. A dispatch that still
-       waits after a kill-all or a trap commit is withdrawn.
+       opens branch tags, dispatches wrong-path instructions, resolves, kills
+       by tag or kill-all, and restarts from vstart after a trap. One resolve
+       and one kill can fall in a cycle together with a commit, the commit
+       of a resolved tag's opener and a trap commit included. Half of the
+       resolves and trap commits wait up to eight cycles for a kill, or for
+       the opener to reach the head, so that such cycles are frequent. A
+       kill-all is not drawn while the unit would take a waiting dispatch,
+       and the host may restart with the oldest discarded instruction in
+       the kill-all cycle itself. A dispatch that still waits after a
+       kill-all or a trap commit is withdrawn.
    * - AXI memory
      - Random latency (10 to 60 cycles by default), AR, AW and W backpressure,
        responses reordered across IDs, SLVERR and DECERR blocks, lost read
@@ -40,9 +47,10 @@ The harness contains the following models.
        ``fakeregfile_32x46``) and read the issue selection events
        (``select_valid``, ``select_rob_id`` of ``ncv_top``).
 
-The host applies the operations of one cycle in the order of section 12 of
-the interface specification. The completion is taken first, then the commit,
-then the kill, and the instruction dispatched in the kill cycle survives it.
+The host applies the operations of one cycle in the order of sections 5.3
+and 12 of the interface specification. The completion is taken first, then
+the resolve, the commit and the kill, and the instruction dispatched in the
+kill cycle survives it.
 An instruction dispatched in the cycle of a trap commit is discarded. A
 completion offered for an instruction that the kill of its cycle discards is
 an error.
@@ -174,9 +182,16 @@ checks. Rows that differ only in the seed share a line.
    * - ``kill_gather``
      - Kill while an indexed load has returned part of its data, then the
        same region read on the correct path
+   * - ``commit_resolve_kill``
+     - Each of the 20 legal cycles with two or more of commit, resolve,
+       kill and kill-all (interface section 5.3) driven twice on a window
+       of its own, with wrong-path instructions behind every killed tag.
+       The harness names the cycle it drove, and the test fails unless it
+       is the one intended. Results are compared with the model and through
+       a final register dump.
    * - ``reset_traffic``
      - Unit and interconnect reset with reads in flight, then a unit reset
-       alone once memory is idle
+       alone once memory is idle, with predicted and mispredicted branches
    * - ``spike_unit_stride_add``, ``spike_daxpy``, ``spike_gather_sum``,
        ``spike_transpose``, ``spike_segment``, ``spike_compress``,
        ``spike_reductions``, ``spike_strlen``
@@ -298,7 +313,10 @@ checks. Rows that differ only in the seed share a line.
        ``reset_traffic_stores_s9``
      - Unit and interconnect reset while stores of every form wait for
        commit and loads of every form have reads outstanding, then an APB
-       access in the first cycle and a checked run of every form
+       access in the first cycle and a checked run of every form with
+       predicted and mispredicted branches. The loads of the held round read
+       the 1 GiB page and its stores the 4 KiB pages, so no load waits for
+       a store that cannot commit.
    * - ``poison_store_forms``
      - Poisoned data words read by a strided store, an unordered scatter and
        a unit-stride segment store (cause 19 at the element or segment)
@@ -390,15 +408,33 @@ one. A case counts as covered only when a passing test reaches it.
      - ``reset_traffic_stores``
      - Covered. A reset while committed stores are still being written is
        not tested, as section 6 states.
+   * - Every legal cycle with two or more of commit, resolve, kill and
+       kill-all (interface section 5.3)
+     - ``commit_resolve_kill_s1``, ``commit_resolve_kill_s2``
+     - Covered, each of the 20 cycles twice per seed
+   * - Commit of a tag's opener in the cycle of its resolve
+     - ``commit_resolve_kill_s1``, ``random_spec_s1``,
+       ``random_fp_reduction_kill_all_s2``
+     - Covered (one and four cycles in the random tests)
    * - Commit and kill-all in one cycle
      - ``random_fp_reduction_kill_all_s2``
-     - Covered (two cycles with ``+verbose``)
+     - Covered (one cycle, and one more with a resolve)
    * - Commit and kill by tag in one cycle
      - ``random_spec_s1``, ``random_fp_reduction_spec_s1``
-     - Covered (three and five cycles with ``+verbose``)
+     - Covered (two and four cycles)
+   * - Resolve and kill in one cycle
+     - ``random_spec_s1``, ``random_fp_reduction_spec_s1``
+     - Covered (two cycles each)
+   * - Trap commit with a kill or a resolve in one cycle
+     - ``random_spec_s1``, ``random_spec_s2``
+     - Covered (one cycle each)
    * - Kill-all while a dispatch waits, which the host withdraws
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
-     - Covered (one and eight withdrawn dispatches)
+     - Covered (three and 20 withdrawn dispatches)
+   * - Dispatch taken in the cycle of a kill-all
+     - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
+     - Covered (two and five dispatches). The host offers the oldest
+       discarded program instruction in the kill-all cycle.
    * - Dispatch in the cycle of a kill
      - ``kill_latency``
      - Covered
@@ -475,9 +511,6 @@ The following are not covered by any passing top-level test.
 * The fflags, vxsat and scalar result of an instruction that completes with a
   hardware error outside memory are not compared, because the interface does
   not define them.
-* A resolve and a commit in one cycle are not drawn unless
-  ``+resolve_commit_same`` is given, because the interface does not order
-  them.
 * A reset of the unit and the interconnect while committed stores are
   still being written is not tested. The host model keeps every committed
   byte pending until it is written, and the interface does not state what
