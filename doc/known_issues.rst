@@ -21,14 +21,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``reset_traffic_stores_s68``
-     - No read is in flight at the first reset. From the drawn stop the test
-       waits up to 2,000 cycles for a read to go out, and none does (17 of
-       162 instructions dispatched). The loads dispatched after the round's
-       stores wait for them, and the stores never commit under the open
-       branch. Most probably the load hold sees an overlap through its
-       bounding ranges (section 5). This was not traced, and no design rule
-       is seen broken.
    * - ``ldb_double``
      - A double-bit error in a load buffer word of ``vle64.v`` traps the load
        with cause 19 at the word's element, is counted and logged as
@@ -82,6 +74,21 @@ The following table lists the failing tests and the reason for each.
        fault with cause 19 as expected. The double flip of the poison
        tests, like that of ``secded_double``, may draw any two of the 72
        bits and does not skip the eight poison-syndrome pairs.
+   * - ``random_spec_s22``
+     - The load table of the memory read-out asserts ``a_hdr_room`` (load
+       header pushed into a full table) at cycle 1786, 18 cycles after a
+       kill. Not traced. The seed sweep below explains why the fault is
+       older than the present host model.
+   * - ``random_spec_s42``
+     - ``ncv_mem_readout`` asserts ``a_old_in_order`` (old destination beat
+       of another load) at cycle 2350. Not traced.
+   * - ``random_spec_s93``
+     - ``ncv_mem_readout`` asserts ``a_rows_in_ring`` (load rows
+       over-allocated) at cycle 3008. Not traced.
+   * - ``random_spec_s113``
+     - ``ncv_mem_ldgather`` asserts ``a_walk_rows_taken`` (strided walk
+       waits for a row after the last request of its load) at cycle 1536.
+       Not traced.
 
 2 Features not yet verified
 ===========================
@@ -114,9 +121,7 @@ that read stale memory), a read-out that freed a stale row after a
 whole-register load restarted from a read error, and two faults of the
 harness (``random_mem`` could miss a form by chance, and
 ``reset_traffic_stores`` could reach its reset with no read in flight). All
-are fixed except that one seed of ``reset_traffic_stores`` still reaches its
-reset with no read in flight (section 1), and each failing seed stays in the
-suite.
+are fixed, and each failing seed stays in the suite.
 
 The sweep was repeated on main commit de48f15 with 80 new seeds (200 to 279)
 for each of 30 tests, 2,400 runs in all. The memory tests are
@@ -169,6 +174,31 @@ suite (section 1).
      - 1
      - 245
 
+The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
+240 of ``random_spec`` were run with it and, on the same RTL, with the
+previous host model, which never committed in the cycle of a resolve. 20
+seeds fail with the present model and 23 with the previous one. Every
+failure but one is one of the four memory read-out assertions of the
+``random_spec`` rows in section 1, and each of the four occurs with both
+models. The remaining failure (seed 5 with the previous model) is the ROB
+assertion that a write-back named an entry outside its window. A probe of
+the register file write ports showed the load write port writing p4 with
+ROB id 29 at cycle 1085, 30 cycles after that id (a ``vsm.v``, which
+writes no register) was committed. By then p4 belonged to a younger
+instruction, so the fault corrupts a register and is not confined to the
+ROB check. The four seeds in section 1 stay in the
+suite.
+
+The last seed of ``reset_traffic_stores`` with no read at its reset (seed
+68) stalled in the harness, not in the unit. The test holds a branch open
+for the whole round so that no store commits, and then waited for a read.
+Every load left in the round was younger than a store whose bounding range
+it overlapped, so it waited for that store to be written, which the open
+branch prevented. Resolving the branch at that point let the stores commit
+and the held load send its read. The loads of the held round now read the
+1 GiB page and its stores write the 4 KiB pages. Seeds 1 to 150 then
+passed, with 1 to 48 reads in flight at each of their 300 resets.
+
 The model reports an address fault ahead of a poisoned store data word at
 the same element (``doc/interface.rst`` section 6), but the harness injects
 every poisoned word as an address-side fault. ``poison_store`` places no
@@ -180,10 +210,6 @@ the tests find a word in its row by content and the check bits cannot be
 found that way. A read time-out cannot be placed in the cycle of a late
 response from the top, so that collision is checked in the RAS and memory
 unit tests only.
-
-The host model does not commit in the cycle of a resolve, because the
-interface does not yet order a resolve against a commit of the tag's opener
-in one cycle. The plusarg ``+resolve_commit_same`` allows it.
 
 3 Features not built
 ====================
