@@ -210,10 +210,22 @@ module ncv_mem_ldwb
   end
 
   // A beat of a load flushed in this cycle is not offered, so it can never
-  // be written after its purge
-  assign wr_valid_o = out_valid_q[0] && !flush_hits(flush_i, out_q[0].wr.rob_id);
-  assign wr_o       = out_q[0].wr;
-  assign out_pop    = wr_valid_o && wr_ready_i;
+  // be written after its purge. An empty queue offers the aligned beat in
+  // its own cycle, so the R entry register costs the load loop no cycle.
+  // The write data then runs from the buffer macro through the decode,
+  // shift and merge to the port.
+  logic queue_head;
+  logic direct_pop;
+  logic offer_pop;
+  out_t offer;
+
+  assign queue_head = out_valid_q[0];
+  assign offer      = queue_head ? out_q[0] : s1_out;
+  assign wr_valid_o = queue_head ? !flush_hits(flush_i, out_q[0].wr.rob_id) : s1_push;
+  assign wr_o       = offer.wr;
+  assign offer_pop  = wr_valid_o && wr_ready_i;
+  assign out_pop    = offer_pop && queue_head;
+  assign direct_pop = offer_pop && !queue_head;
 
   // Pop, then drop flushed entries, then push behind the survivors
   always_comb begin
@@ -244,7 +256,7 @@ module ncv_mem_ldwb
       out_valid_q <= '0;
     end else begin
       out_valid_q <= out_keep;
-      if (s1_push) begin
+      if (s1_push && !direct_pop) begin
         out_valid_q[out_slot[OutPtrW-1:0]] <= 1'b1;
       end
     end
@@ -252,7 +264,7 @@ module ncv_mem_ldwb
 
   always_ff @(posedge clk_i) begin
     out_q <= out_shift;
-    if (s1_push) begin
+    if (s1_push && !direct_pop) begin
       out_q[out_slot[OutPtrW-1:0]] <= s1_out;
     end
   end
@@ -265,13 +277,13 @@ module ncv_mem_ldwb
     if (!rst_ni) begin
       status_valid_q <= 1'b0;
     end else begin
-      status_valid_q <= out_pop && out_q[0].wr.last;
+      status_valid_q <= offer_pop && offer.wr.last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_pop && out_q[0].wr.last) begin
-      status_q <= out_q[0].status;
+    if (offer_pop && offer.wr.last) begin
+      status_q <= offer.status;
     end
   end
 
@@ -328,6 +340,10 @@ module ncv_mem_ldwb
   // Assertions sample the reset, which Verilator reports as a reset net used
   // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
+  a_direct_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) direct_pop |-> !(|out_valid_q) && s1_push)
+  else $error("aligned beat passed a queued beat");
+
   a_no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_push |-> out_slot < (OutDepth + 1)'(OutDepth))
   else $error("read-out write queue overflow");
@@ -359,7 +375,7 @@ module ncv_mem_ldwb
         beat_seen_q <= '0;
         beat_open_q <= 1'b0;
       end
-      if (out_pop) begin
+      if (offer_pop) begin
         beat_seen_q <= wr_o.last ? '0 : beat_seen_q + BeatIdxW'(1);
         beat_open_q <= !wr_o.last;
         beat_rob_q  <= wr_o.rob_id;
@@ -369,7 +385,7 @@ module ncv_mem_ldwb
 
   a_beats_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_pop |-> out_q[0].k == beat_seen_q && (!beat_open_q || wr_o.rob_id == beat_rob_q))
+      offer_pop |-> offer.k == beat_seen_q && (!beat_open_q || wr_o.rob_id == beat_rob_q))
   else $error("load destination beat skipped, repeated or interleaved");
   /* verilator lint_on SYNCASYNCNET */
 `endif

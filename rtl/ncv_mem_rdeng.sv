@@ -63,6 +63,49 @@ module ncv_mem_rdeng
   localparam int unsigned IdW = AxiIdW;
 
   // --------------------------------------------------------------------------
+  // R entry register
+  // --------------------------------------------------------------------------
+
+  // Every R beat is registered before the ID lookup, as the B channel is.
+  // The register is emptied in every cycle, so RREADY is a flop that rises
+  // one cycle after reset and then stays high without a skid slot.
+  logic                r_ready_q;
+  logic                r_valid_q;
+  logic [     IdW-1:0] r_id_q;
+  logic [AxiDataW-1:0] r_data_q;
+  logic [         1:0] r_resp_q;
+  logic                r_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+    end
+  end
+
+  // The valid flag is kept across a unit reset, like the quarantine, so a
+  // late response taken in the cycle before the reset still frees its ID.
+  always_ff @(posedge clk_i or negedge axi_rst_ni) begin
+    if (!axi_rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= r_valid_i && r_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && r_ready_q) begin
+      r_id_q   <= r_id_i;
+      r_data_q <= r_data_i;
+      r_resp_q <= r_resp_i;
+      r_last_q <= r_last_i;
+    end
+  end
+
+  assign r_ready_o = r_ready_q;
+
+  // --------------------------------------------------------------------------
   // ID pool
   // --------------------------------------------------------------------------
 
@@ -84,8 +127,7 @@ module ncv_mem_rdeng
   rob_id_t              expire_rob_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign r_ready_o = 1'b1;
-  assign r_fire    = r_valid_i;
+  assign r_fire = r_valid_q;
 
   ncv_mem_rd_ids #(
       .NumIds(NumReadIds),
@@ -100,8 +142,8 @@ module ncv_mem_rdeng
       .alloc_row_i    (req_i.row),
       .alloc_rob_id_i (req_i.rob_id),
       .r_valid_i      (r_fire),
-      .r_id_i         (r_id_i),
-      .r_last_i       (r_last_i),
+      .r_id_i         (r_id_q),
+      .r_last_i       (r_last_q),
       .deliver_valid_o(deliver_valid),
       .deliver_row_o  (deliver_row),
       .late_o         (late),
@@ -172,7 +214,7 @@ module ncv_mem_rdeng
   logic [LdRows-1:0] err_d;
   logic              r_error;
 
-  assign r_error = r_resp_i == AxiRespSlverr || r_resp_i == AxiRespDecerr;
+  assign r_error = r_resp_q == AxiRespSlverr || r_resp_q == AxiRespDecerr;
 
   // A read that expires marks its remaining rows filled in error, so the
   // read-out faults its lowest active element as a load access fault.
@@ -228,10 +270,11 @@ module ncv_mem_rdeng
     end
   end
 
-  // The row state goes out registered. The row of an R beat is also sent
-  // in its own cycle, so the read-out can compare it with the row it waits
-  // for and select it at once, which keeps the load loop budget. The buffer
-  // read returns that beat through the write-through below.
+  // The row state goes out registered. The row of the registered R beat is
+  // also sent in the cycle of its lookup, so the read-out can compare it
+  // with the row it waits for and select it at once, which keeps the load
+  // loop budget. The buffer read returns that beat through the write-through
+  // below.
   assign row_pend_o      = pend_q;
   assign row_fill_o      = fill_q;
   assign row_err_o       = err_q;
@@ -249,7 +292,7 @@ module ncv_mem_rdeng
 
   for (genvar w = 0; w < WordsBeat; w++) begin : gen_enc
     ncv_secded_enc u_enc (
-        .data_i  (r_data_i[64*w+:64]),
+        .data_i  (r_data_q[64*w+:64]),
         .poison_i(1'b0),
         .code_o  (wr_code[CodeW*w+:CodeW])
     );
@@ -361,6 +404,20 @@ module ncv_mem_rdeng
   a_deliver_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deliver_valid |-> pend_q[deliver_row])
   else $error("R beat for row %0d that has no read outstanding", deliver_row);
+
+  a_r_always_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> r_ready_o)
+  else $error("RREADY low outside reset");
+
+  a_r_entry_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q == $past(
+      r_valid_i && r_ready_o
+  ))
+  else $error("R entry register lost or repeated a beat");
+
+  a_r_id_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> 32'(r_id_q) < NumReadIds)
+  else $error("RID %0d out of range", r_id_q);
 
   a_request_rows_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

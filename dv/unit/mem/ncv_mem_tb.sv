@@ -505,6 +505,13 @@ module ncv_mem_tb;
     end
   end
 
+  // The model never holds a beat, so every beat it offers must be taken
+  always @(posedge clk) begin
+    if (rst_n && axi_rsp.r_valid && !axi_req.r_ready) begin
+      fail("R beat offered while RREADY is low");
+    end
+  end
+
   // R beats in AR order, B in W order
   always @(negedge clk) begin
     axi_rsp.r_valid <= 1'b0;
