@@ -346,28 +346,50 @@ module ncv_mem_readout
   // Row ring
   // ==========================================================================
 
-  // Rows taken and rows freed are counted modulo twice the ring, so their
-  // difference is the ring occupancy. The table rewinds the taken count on
-  // a flush, and a flush of the head load also returns the rows it has
-  // freed, which leaves the ring empty.
+  // Rows taken and rows freed are counted modulo twice the ring. The table
+  // rewinds the taken count on a flush, and a flush of the head load also
+  // returns the rows it has freed, which leaves the ring empty. The free
+  // row count sent to the address unit is a counter of its own, stepped by
+  // the rows taken and freed in the cycle. Only a flush loads it from the
+  // two counts.
   logic [RowCntW-1:0] free_total_q;
   logic [RowCntW-1:0] free_step;
-  logic [RowCntW-1:0] row_used;
+  logic [RowCntW-1:0] rows_free_q;
+  logic [RowCntW-1:0] rows_free_base;
+  logic [RowCntW-1:0] go_step;
 
   assign free_step = RowCntW'(freed_d - ro_freed_q);
+  assign go_step   = ro_go ? free_step : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_total_q <= '0;
     end else if (head_flush) begin
       free_total_q <= flush_total;
-    end else if (ro_go) begin
-      free_total_q <= free_total_q + free_step;
+    end else begin
+      free_total_q <= free_total_q + go_step;
     end
   end
 
-  assign row_used            = alloc_total - free_total_q;
-  assign lsu_rsp_o.rows_free = RowCntW'(LdRows) - row_used;
+  always_comb begin
+    if (head_flush) begin
+      rows_free_base = RowCntW'(LdRows);
+    end else if (load_flush) begin
+      rows_free_base = RowCntW'(LdRows) - flush_total + free_total_q + go_step;
+    end else begin
+      rows_free_base = rows_free_q - (alloc_valid_i ? RowCntW'(alloc_count_i) : '0) + go_step;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_free_q <= RowCntW'(LdRows);
+    end else begin
+      rows_free_q <= rows_free_base;
+    end
+  end
+
+  assign lsu_rsp_o.rows_free = rows_free_q;
   assign lsu_rsp_o.row_tail  = alloc_total[LdRowW-1:0];
 
   // ==========================================================================
@@ -507,8 +529,18 @@ module ncv_mem_readout
   // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_rows_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) row_used <= RowCntW'(LdRows))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_free_q <= RowCntW'(LdRows))
   else $error("load rows over-allocated");
+
+  a_rows_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rows_free_q == RowCntW'(LdRows) - (alloc_total - free_total_q))
+  else $error("free row counter differs from the ring counts");
+
+  a_alloc_within_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i |-> RowCntW'(alloc_count_i) <= rows_free_q)
+  else $error("rows allocated past the free row count");
 
   a_old_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
