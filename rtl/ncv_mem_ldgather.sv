@@ -69,59 +69,65 @@ module ncv_mem_ldgather
   // Element walk
   // ==========================================================================
 
-  logic                                 started_q;
-  vl_t                                  elem_q;
-  logic        [       2:0]             field_q;
-  logic        [       6:0]             row_q;
-  logic        [       4:0]             pos_q;
-  logic                                 second_q;
-  logic        [LdRowW-1:0]             last_row_q;
-  vl_t                                  beat_end;
-  vl_t                                  window_end;
-  logic                                 in_beat;
-  logic                                 in_window;
-  logic        [       5:0]             elem_byte;
-  logic                                 elem_on;
-  logic        [       6:0]             seg_bytes;
-  logic        [       3:0]             elem_bytes_n;
-  logic signed [       8:0]             stride;
-  logic                                 stride_small;
-  logic        [       4:0]             seg_start;
-  logic        [       6:0]             field_pos;
-  logic        [       1:0]             piece;
-  logic                                 spans;
-  logic        [       1:0]             last_piece;
-  logic signed [       8:0]             after;
-  logic                                 stay;
-  logic        [LdRowW-1:0]             row0;
-  logic        [LdRowW-1:0]             row1;
-  logic        [       4:0]             pos;
-  logic                                 need0;
-  logic                                 need1;
-  logic                                 use0;
-  logic                                 use1;
-  logic                                 ready0;
-  logic                                 ready1;
-  logic                                 fire;
-  logic                                 field_done;
-  logic                                 seg_done;
-  logic        [       6:0]             rows_need;
-  logic                                 rows_ok;
-  logic                                 final_elem;
-  logic                                 g1_valid_q;
-  vl_t                                  elem_d;
+  logic                                             started_q;
+  vl_t                                              elem_q;
+  logic        [       2:0]                         field_q;
+  logic        [       6:0]                         row_q;
+  logic        [       4:0]                         pos_q;
+  logic                                             second_q;
+  logic        [LdRowW-1:0]                         last_row_q;
+  vl_t                                              beat_end;
+  vl_t                                              window_end;
+  logic                                             in_beat;
+  logic                                             in_window;
+  logic        [       5:0]                         elem_byte;
+  logic                                             elem_on;
+  logic        [       6:0]                         seg_bytes;
+  logic        [       3:0]                         elem_bytes_n;
+  logic signed [       8:0]                         stride;
+  logic                                             stride_small;
+  logic        [       4:0]                         seg_start;
+  logic        [       6:0]                         field_pos;
+  logic        [       1:0]                         piece;
+  logic                                             spans;
+  logic        [       1:0]                         last_piece;
+  logic signed [       8:0]                         after;
+  logic                                             stay;
+  logic        [LdRowW-1:0]                         row0;
+  logic        [LdRowW-1:0]                         row1;
+  logic        [       4:0]                         pos;
+  logic                                             need0;
+  logic                                             need1;
+  logic                                             use0;
+  logic                                             use1;
+  logic                                             ready0;
+  logic                                             ready1;
+  logic                                             fire;
+  logic                                             field_done;
+  logic                                             seg_done;
+  logic        [       6:0]                         rows_need;
+  logic                                             rows_ok;
+  logic                                             final_elem;
+  logic                                             g1_valid_q;
+  vl_t                                              elem_d;
 
   // Gather element lookup
-  logic        [       2:0]             idx_valid;
-  logic        [       2:0][LdRowW-1:0] idx_rows;
-  logic        [       4:0]             idx_offset;
-  logic        [LdRowW-1:0]             idx_row_a;
-  logic        [LdRowW-1:0]             idx_row_b;
-  logic                                 idx_b_valid;
-  logic                                 idx_two_step;
-  logic                                 idx_recorded;
-  logic        [LdRowW-1:0]             idx_row;
-  logic        [LdRowW-1:0]             idx_passed;
+  logic        [       2:0]                         idx_valid;
+  logic        [       2:0][LdRowW-1:0]             idx_rows;
+  logic        [       4:0]                         idx_offset;
+  logic        [LdRowW-1:0]                         idx_row_a;
+  logic        [LdRowW-1:0]                         idx_row_b;
+  logic                                             idx_b_valid;
+  logic                                             idx_two_step;
+  logic                                             idx_recorded;
+  logic        [LdRowW-1:0]                         idx_row;
+  logic        [LdRowW-1:0]                         idx_passed;
+
+  logic        [       1:0][       2:0]             lookup_valid;
+  logic        [       1:0][       2:0][LdRowW-1:0] lookup_rows;
+  logic        [       1:0][       4:0]             lookup_offset;
+  elem_idx_t                                        lookup_elem;
+  logic                                             advanced_q;
 
   ncv_mem_ldindex u_index (
       .clk_i          (clk_i),
@@ -134,11 +140,20 @@ module ncv_mem_ldgather
       .record_offset_i(record_offset_i),
       .clear_i        (record_clear_i),
       .lookup_bank_i  (gather_bank_i),
-      .lookup_elem_i  (elem_idx_t'(elem_d)),
-      .valid_o        (idx_valid),
-      .row_o          (idx_rows),
-      .offset_o       (idx_offset)
+      .lookup_elem_i  (lookup_elem),
+      .valid_o        (lookup_valid),
+      .row_o          (lookup_rows),
+      .offset_o       (lookup_offset)
   );
+
+  // The table is read for the walk's element and the next, both from
+  // registers, and the entry is chosen by whether the walk stepped in the
+  // cycle of the read. The step comes late from the row fill state and
+  // would otherwise reach the read address and the recorded flags.
+  assign lookup_elem = started_q ? elem_idx_t'(elem_q) : vstart_i;
+  assign idx_valid = lookup_valid[advanced_q];
+  assign idx_rows = lookup_rows[advanced_q];
+  assign idx_offset = lookup_offset[advanced_q];
 
   // Segment geometry. Every form walks segments of nf + 1 fields, a plain
   // access being a segment of one field. A unit-stride segment access is
@@ -231,6 +246,14 @@ module ncv_mem_ldgather
       elem_d = vl_t'(vstart_i);
     end else if (seg_done) begin
       elem_d = elem_q + vl_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      advanced_q <= 1'b0;
+    end else begin
+      advanced_q <= started_q && fire && seg_done && !restart_i;
     end
   end
 
