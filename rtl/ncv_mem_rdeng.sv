@@ -105,6 +105,19 @@ module ncv_mem_rdeng
 
   assign r_ready_o = r_ready_q;
 
+  // The watchdog epoch reaches the read IDs one cycle late, in step with the
+  // R beats, so a beat taken from the bus in the cycle its ID expires still
+  // frees the ID.
+  logic epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+    end else begin
+      epoch_q <= epoch_i;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // ID pool
   // --------------------------------------------------------------------------
@@ -154,7 +167,7 @@ module ncv_mem_rdeng
       .expire_row_o   (expire_row),
       .expire_rob_id_o(expire_rob_id),
       .flush_i        (flush_i),
-      .epoch_i        (epoch_i),
+      .epoch_i        (epoch_q),
       .quarantined_o  (quarantined_o),
       .idle_o         (idle_o)
   );
