@@ -603,12 +603,20 @@ accepted and drives AR in that cycle. Only a request that the bus does not
 take at once waits in the AR register, so AR is combinational from the
 channel register and the ID pool. The load hold reaches AR only through a
 register (section 9.5). This is a timing exception at the AXI port, taken
-because the load loop of section 9.7 has no cycle for a register there. R beats are written with check bits into the load buffer row
-named by their ID. The read-out drains the oldest load's destination beats in
-order and writes the VRF one beat per cycle.
+because the load loop of section 9.7 has no cycle for a register there.
+
+Every R beat (valid, ID, data, response and last) is registered at the entry
+of the read engine, before the read ID lookup, as the B response is. The
+register is emptied in every cycle, so it needs no skid slot. RREADY is
+driven from a flop that is low in reset and high from the first cycle after
+it, and the engine never holds a beat back. The registered beat is written
+with check bits into the load buffer row named by its ID. The read-out drains
+the oldest load's destination beats in order and writes the VRF one beat per
+cycle.
 
 The following table gives the load stages, counted from the last R beat of a
-destination beat at cycle n when the read-out is waiting for it.
+destination beat, taken from the bus at cycle n, when the read-out is waiting
+for it.
 
 .. list-table:: Load stages
    :header-rows: 1
@@ -621,20 +629,22 @@ destination beat at cycle n when the read-out is waiting for it.
      - 0
      - Channel transfer taken, load hold checked, read ID allocated, AR
        driven (held in the AR register while ARREADY is low)
-   * - Buffer write and select
+   * - R entry
      - n
-     - SECDED encode and row write. The row of the beat is compared with
-       the rows the read-out waits for, so the read-out selects the
-       destination beat in this cycle, reads both buffer banks and finds its
-       bytes and faults. A beat with SLVERR or DECERR is selected one cycle
-       later.
-   * - Align
+     - Beat registered
+   * - Buffer write and select
      - n + 1
-     - SECDED decode, funnel shift by the base offset, merge with the old
-       destination or ones
-   * - Write
+     - Read ID lookup, SECDED encode and row write. The row of the beat is
+       compared with the rows the read-out waits for, so the read-out
+       selects the destination beat in this cycle, reads both buffer banks
+       and finds its bytes and faults. A beat with SLVERR or DECERR is
+       selected one cycle later.
+   * - Align and write
      - n + 2
-     - Two-entry write queue offers the beat to the VRF write port
+     - SECDED decode, funnel shift by the base offset, merge with the old
+       destination or ones. The beat is offered to the VRF write port in
+       this cycle when the two-entry write queue is empty, and queued
+       otherwise.
    * - Status
      - n + 3
      - After the last beat is handed to the VRF, the status goes to the ROB
@@ -647,13 +657,19 @@ read data of that row. A destination beat whose data starts at a nonzero base
 offset spans two rows, which the read-out reads in one cycle.
 
 The row states (pending, filled, in error) are registered, and the read-out
-selects from them. The R channel reaches the select only through the row of
-the beat in flight, looked up by ID and compared with the one or two rows of
-the beat the read-out waits for. The byte selection and the fault search use
-the registered error state alone, so an R beat in error is selected one cycle
-after it arrives. The gather stage uses the registered states alone, so a
-strided, indexed or segment element is taken at the earliest one cycle after
-its last piece arrives.
+selects from them. The registered R beat reaches the select only through its
+row, looked up by ID and compared with the one or two rows of the beat the
+read-out waits for. The byte selection and the fault search use the
+registered error state alone, so an R beat in error is selected one cycle
+after its lookup. The gather stage uses the registered states alone, so a
+strided, indexed or segment element is taken at the earliest two cycles
+after its last piece is taken from the bus.
+
+A queued beat always goes to the VRF before the beat behind it. While the
+queue holds a beat, the aligned beat is pushed behind it, and only an empty
+queue lets the aligned beat pass straight to the port. In that case the write
+data runs from the buffer macro through the decode, the shift and the merge
+to the VRF write port in one cycle.
 
 Rows form a ring. The address unit allocates from the tail, and the read-out
 frees every row it has passed. A row keeps its state until it is allocated
@@ -662,7 +678,9 @@ load has taken it. The ring is kept as two counts modulo 128, rows taken and
 rows freed, whose difference is the occupancy. Each load table entry records
 the taken count at its header, so a flush returns the tail to that count of
 the oldest flushed load. A flush of the head load also returns the rows the
-head has freed, which leaves the ring empty.
+head has freed, which leaves the ring empty. The free row count that the
+address unit reads is a registered up/down counter, stepped in every cycle by
+the rows taken and the rows freed. Only a flush loads it from the two counts.
 
 The load table holds one entry per load from its header to its last
 destination beat. It has 32 entries, one per ROB entry, so a header never
@@ -670,26 +688,41 @@ finds it full. Masks (512 bits each) sit in a side table of 8 entries that
 only masked loads use, so a ninth masked load in the table waits at its
 header. The record and mask of the head load are copied into registers when
 the load becomes the head, so the read-out does not go through a table
-lookup. The flush search marks the hit entries and takes the one whose older
-neighbour is not hit, without a priority chain over the table. The hold on
+lookup. The records (32 of 179 bits) stay in flip-flops because a flush
+compares the ROB ID of every entry and two entries are read in every cycle,
+the next head record and the load of the old destination reader. The masks
+(8 of 512 bits) stay in flip-flops because they would fill 12
+fakeregfile_32x46 columns at a quarter of their depth. The flush search marks
+the hit entries and takes the one whose older neighbour is not hit, without a
+priority chain over the table. The hold on
 the pieces of a gather (see below) is registered from the table state of the
 next cycle, and a load that leaves counts for one more cycle. Strided loads and gathers are assembled one element per cycle from
 their single-beat rows by a gather stage in front of the merge. The stage
 walks up to one beat ahead of the read-out and places elements in two beat
 registers, one for even and one for odd beats. The elements of beat k + 1 are
 therefore taken while beat k leaves the extract stage and goes to the merge.
+The beat registers stay in flip-flops because each element writes its own
+bytes and a beat is cleared as it leaves, which a macro written whole cannot
+do.
 
 A gather records each piece it receives on the channel in an element table
 (``ncv_mem_ldindex``). The table has two banks with one entry per element
 (512) each, holding the row and block offset of the element's first piece and
 the rows of its second and third pieces, in three tables of eight
-fakeregfile_128x64 macros each, with a flag per piece in flip-flops. Only a
-segment of more than 32 bytes has a third piece. Gathers take the banks in turn, and
-the load table entry keeps the bank of its gather. A flush returns the next
-bank to the one the oldest flushed load saw at its header.
-Pieces of an unordered gather can arrive out of element order, and a shared
-piece names the row of the piece whose read it shares. The gather stage looks
-up the next element one cycle ahead and takes it once its pieces are
+fakeregfile_128x64 macros each, with a flag per piece in flip-flops. The
+flags stay in flip-flops because a bank is cleared whole in one cycle. Only a
+segment of more than 32 bytes has a third piece. Gathers take the banks in
+turn, and the load table entry keeps the bank of its gather. A flush returns
+the next bank to the one the oldest flushed load saw at its header.
+
+Every table and flag array is split into even and odd elements, four macros
+per half. In every cycle the gather stage reads the entries of its present
+element and of the next one from the registered walk position, and in the
+next cycle it picks one of them by whether the walk stepped. The step
+depends on the row fill state and the entry just read, so it never reaches a
+table address or the recorded flags. Pieces of an unordered gather can
+arrive out of element order, and a shared piece names the row of the piece
+whose read it shares. The stage takes an element once its pieces are
 recorded and their rows are filled. An element that crosses into a second
 block whose row is not the next row of the ring takes a second cycle,
 because both rows may sit in one buffer bank. The stage frees the rows below
@@ -810,12 +843,13 @@ The load path is built from the following blocks.
    * - Module
      - Function
    * - ``ncv_mem_rdeng``
-     - Read ID allocation, AR, R beats into the load buffer, row states
+     - Read ID allocation, AR, R entry register, R beats into the load
+       buffer, row states
    * - ``ncv_mem_ldtable``
      - Load table, mask side table, channel faults and rows per load,
        element table bank owner
    * - ``ncv_mem_readout``
-     - Read-out select, byte selection, row ring
+     - Read-out select, byte selection, row ring and free row counter
    * - ``ncv_mem_ldold``
      - Old destination reads ahead of the read-out
    * - ``ncv_mem_ldgather``
@@ -1013,7 +1047,9 @@ pays one cycle per request.
 A shared prescaler ticks every 16 cycles, and an epoch ends every
 ``WDOG_LIMIT`` ticks. Each busy ID has a two-bit age that advances at each
 epoch, and the ID expires at its second epoch boundary, between one and two
-limits after it became busy. An expired read marks its remaining rows filled
+limits after it became busy. The read IDs take the epoch one cycle late, in
+step with the registered R beats, so a beat taken from the bus in the cycle
+its ID expires still frees the ID. An expired read marks its remaining rows filled
 in error, so the read-out faults its lowest active element. An expired write
 is logged with its address, and its holds on younger loads are released.
 Either way the ID is quarantined until a late response frees it. A response
@@ -1038,14 +1074,14 @@ d = 5 and a = 3. The following table places each cycle of the loop.
      - Work
    * - d
      - 1
-     - Last R beat written to the load buffer, read-out select and buffer
-       read
+     - Last R beat registered at the read engine entry
    * - d
      - 2
-     - Decode, align and merge
+     - Read ID lookup, buffer write, read-out select and buffer read
    * - d
      - 3
-     - Write queue offers the beat, VRF write arbitration and encode
+     - Decode, align and merge, beat offered past the empty write queue,
+       VRF write arbitration and encode
    * - d
      - 4
      - VRF macro write, load status
@@ -1063,14 +1099,19 @@ d = 5 and a = 3. The following table places each cycle of the loop.
      - Channel register, load hold, read ID and AR
 
 The memory engines own cycles 1 to 3 of d, the load status of cycle 4 and the
-AR of a. A buffer read after the row is marked filled, or an AR register
-behind the channel register, would each add a cycle to the loop, which is why
-neither is there. No stage may be added on this path. A read-out that selected from the
-registered row states alone took 572 cycles in ``bw_vle64`` (89.5 %), which
-is why the row of the R beat in flight is compared in its own cycle
-(section 9.2).
+AR of a. The R entry register takes cycle 1. Before it was added, the beat
+was written and selected in cycle 1 and waited in the write queue for
+cycle 3. An empty write queue now offers the aligned beat in the cycle of the
+align, so d stays at 5 cycles and the loop at 15 + 5 + 3 + 40 = 63 cycles.
+A buffer read after the row is marked filled, or an AR register behind the
+channel register, would each add a cycle to the loop, which is why neither
+is there. No further stage may be added on this path. A read-out that
+selected from the registered row states alone took 572 cycles in
+``bw_vle64`` (89.5 %), which is why the row of the registered R beat is
+compared in the cycle of its lookup (section 9.2).
 
-The following table gives the measured stream figures.
+The following table gives the stream figures, measured with the R entry
+register and the counters of section 9.2 in place.
 
 .. list-table:: Load stream figures
    :header-rows: 1
@@ -1096,3 +1137,7 @@ The following table gives the measured stream figures.
    * - vse64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last W beat
      - 544 cycles, 94.1 % of 32 B per cycle
      - ``make test`` (``bw_vse64``)
+   * - vluxei64 at LMUL 8, 1024 elements over 1 MiB, whole unit, index
+       registers loaded ahead
+     - 1333 cycles, 0.768 elements per cycle
+     - ``make test`` (``gather``)
