@@ -903,7 +903,9 @@ fault. Every other form is walked one field element per cycle, and each field
 element is placed at its byte in the beat with its strobes set when its
 element (segment) is active and below the fault. A double-bit error found in
 the data buffer sends that W beat with all strobes cleared and is logged in
-RAS. Poison is not counted again there, because the VRF read that produced it
+RAS. The check bits are decoded in the cycle the W beat is formed, and the
+event leaves from a register in the next cycle. Poison is not counted again
+there, because the VRF read that produced it
 was counted. A walked store counts each data word once, however many W beats
 read it.
 

@@ -682,33 +682,35 @@ module ncv_mem_wreng
   logic       [NumLanes-1:0] ue1;
   ras_count_t                ce_count;
   ras_count_t                ue_count;
+  ras_event_t                buf_event;
+  ras_event_t                buf_event_q;
 
   always_comb begin
-    ce0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] & f_q.lanes : '0;
-    ue0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_new_ue[0] & f_q.lanes : '0;
-    ce1               = (f_valid_q && f_q.need1) ? word_ce[1] : '0;
-    ue1               = (f_valid_q && f_q.need1) ? word_new_ue[1] : '0;
-    ce_count          = ras_count_t'($countones({ce1, ce0}));
-    ue_count          = ras_count_t'($countones({ue1, ue0}));
+    ce0             = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] & f_q.lanes : '0;
+    ue0             = (f_valid_q && f_q.need0 && f_q.count0) ? word_new_ue[0] & f_q.lanes : '0;
+    ce1             = (f_valid_q && f_q.need1) ? word_ce[1] : '0;
+    ue1             = (f_valid_q && f_q.need1) ? word_new_ue[1] : '0;
+    ce_count        = ras_count_t'($countones({ce1, ce0}));
+    ue_count        = ras_count_t'($countones({ue1, ue0}));
 
     // Uncorrectable words are logged, corrected ones go in the second class
-    buf_event_o       = '0;
-    buf_event_o.valid = ue_count != '0 || ce_count != '0;
-    buf_event_o.cls   = ue_count != '0 ? RasStbUe : RasStbCe;
-    buf_event_o.count = ue_count != '0 ? ue_count : ce_count;
+    buf_event       = '0;
+    buf_event.valid = ue_count != '0 || ce_count != '0;
+    buf_event.cls   = ue_count != '0 ? RasStbUe : RasStbCe;
+    buf_event.count = ue_count != '0 ? ue_count : ce_count;
     if (ue_count != '0) begin
-      buf_event_o.second_cls   = RasStbCe;
-      buf_event_o.second_count = ce_count;
+      buf_event.second_cls   = RasStbCe;
+      buf_event.second_count = ce_count;
     end
-    buf_event_o.loc = RasLocW'({f_q.pos, 2'd0});
+    buf_event.loc = RasLocW'({f_q.pos, 2'd0});
     for (int w = NumLanes - 1; w >= 0; w--) begin
       if ((ue_count != '0) ? ue1[w] : ce1[w]) begin
-        buf_event_o.loc = RasLocW'({f_q.pos + StBeatW'(1), 2'(w)});
+        buf_event.loc = RasLocW'({f_q.pos + StBeatW'(1), 2'(w)});
       end
     end
     for (int w = NumLanes - 1; w >= 0; w--) begin
       if ((ue_count != '0) ? ue0[w] : ce0[w]) begin
-        buf_event_o.loc = RasLocW'({f_q.pos, 2'(w)});
+        buf_event.loc = RasLocW'({f_q.pos, 2'(w)});
       end
     end
 
@@ -721,6 +723,18 @@ module ncv_mem_wreng
     bus_event_o.loc   = RasLocW'(event_id);
     bus_event_o.addr  = event_addr;
   end
+
+  // The buffer event leaves from a register, one cycle after its W beat is
+  // formed, because the check-bit decode and the counts fill the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_event_q <= '0;
+    end else begin
+      buf_event_q <= buf_event;
+    end
+  end
+
+  assign buf_event_o = buf_event_q;
 
   // ==========================================================================
   // Assertions
