@@ -890,9 +890,11 @@ The address queue and the walk start of its entries are in ncv_mem_staq.
 
 A store reports its status once its last request and its last data beat are
 in. Its write limit (vl, or the trapping element) is registered with the
-status, before the store can commit. A poisoned data word is found as the beat arrives. The lowest active
-element with a byte in a poisoned word completes the store with cause 19 at
-that element. Only the elements below it reach memory, as for an address
+status, before the store can commit. The lowest active element with a byte
+in a poisoned word is found as each beat arrives and is merged into the
+store's record in the next cycle, and a status that leaves in that cycle
+takes the merged value. The lowest such element of the store completes it
+with cause 19 at that element. Only the elements below it reach memory, as for an address
 fault, and an address fault at the same element is reported in its place.
 
 After the host commits the store, the drain reads its address queue entries

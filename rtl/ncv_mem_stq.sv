@@ -380,14 +380,55 @@ module ncv_mem_stq
     end
   end
 
+  // Poison stage
+  // The lowest poisoned element of a beat is registered first and merged
+  // into its slot in the next cycle, which keeps the slot compare off the
+  // beat input. The status of a store whose last beat is in the stage reads
+  // the merged value.
+  typedef struct packed {
+    logic  valid;
+    logic  first;
+    slot_t slot;
+    logic  hit;
+    vl_t   elem;
+  } poison_beat_t;
+
+  poison_beat_t poison_beat_q;
+  logic         poison_merge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_beat_q <= '0;
+    end else begin
+      poison_beat_q <= '{
+          valid: beat_store,
+          first: beat_i.beat == '0,
+          slot: data_slot,
+          hit: |poison_hit,
+          elem: poison_elem
+      };
+    end
+  end
+
+  // Fields of a segment store arrive one after the other, so a later beat
+  // can hold a lower segment
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic poison_lower(poison_beat_t beat, fault_t kept);
+    return beat.valid && (beat.first || (beat.hit && (!kept.valid || beat.elem < kept.elem)));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign poison_merge = poison_lower(poison_beat_q, poison_q[poison_beat_q.slot]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       poison_q <= '0;
-    end else if (beat_store && (beat_i.beat == '0 || (|poison_hit && (!poison_q[data_slot].valid
-                                               || poison_elem < poison_q[data_slot].elem)))) begin
-      // Fields of a segment store arrive one after the other, so a later
-      // beat can hold a lower segment
-      poison_q[data_slot] <= '{valid: |poison_hit, cause: CauseHwError, elem: poison_elem};
+    end else if (poison_merge) begin
+      poison_q[poison_beat_q.slot] <= '{
+          valid: poison_beat_q.hit,
+          cause: CauseHwError,
+          elem: poison_beat_q.elem
+      };
     end
   end
 
@@ -462,24 +503,26 @@ module ncv_mem_stq
   // Status
   // ==========================================================================
 
-  // An address fault wins over poison at the same element
-  fault_t [StSlots-1:0] first_fault;
-
-  always_comb begin
-    for (int s = 0; s < StSlots; s++) begin
-      first_fault[s] = fault_q[s];
-      if (poison_q[s].valid && (!fault_q[s].valid || poison_q[s].elem < fault_q[s].elem)) begin
-        first_fault[s] = poison_q[s];
-      end
-    end
-  end
-
   logic    stat_go;
   slot_t   stat_slot;
   logic    status_valid_q;
   status_t status_q;
+  fault_t  stat_poison;
+  fault_t  first_fault;
 
   assign stat_slot = slot_at(stat_n_q);
+
+  // An address fault wins over poison at the same element
+  always_comb begin
+    stat_poison = poison_q[stat_slot];
+    if (poison_beat_q.slot == stat_slot && poison_lower(poison_beat_q, stat_poison)) begin
+      stat_poison = '{valid: poison_beat_q.hit, cause: CauseHwError, elem: poison_beat_q.elem};
+    end
+    first_fault = fault_q[stat_slot];
+    if (stat_poison.valid && (!first_fault.valid || stat_poison.elem < first_fault.elem)) begin
+      first_fault = stat_poison;
+    end
+  end
   assign stat_go   = stat_n_q < hdr_n_q && stat_n_q < data_n_q && last_seen_q[stat_slot]
                      && data_done_q[stat_slot] && !flush_hits(
       flush_i, info_q[stat_slot].rob_id
@@ -497,9 +540,9 @@ module ncv_mem_stq
     if (stat_go) begin
       status_q          <= '0;
       status_q.rob_id   <= info_q[stat_slot].rob_id;
-      status_q.exc      <= first_fault[stat_slot].valid;
-      status_q.cause    <= first_fault[stat_slot].valid ? first_fault[stat_slot].cause : CauseNone;
-      status_q.exc_elem <= elem_idx_t'(first_fault[stat_slot].elem);
+      status_q.exc      <= first_fault.valid;
+      status_q.cause    <= first_fault.valid ? first_fault.cause : CauseNone;
+      status_q.exc_elem <= elem_idx_t'(first_fault.elem);
     end
   end
 
@@ -508,9 +551,8 @@ module ncv_mem_stq
 
   always_ff @(posedge clk_i) begin
     if (stat_go) begin
-      lim_q[stat_slot] <= (first_fault[stat_slot].valid
-                           && first_fault[stat_slot].elem < info_q[stat_slot].vl)
-                          ? first_fault[stat_slot].elem : info_q[stat_slot].vl;
+      lim_q[stat_slot] <= (first_fault.valid && first_fault.elem < info_q[stat_slot].vl)
+                          ? first_fault.elem : info_q[stat_slot].vl;
     end
   end
 
@@ -801,6 +843,11 @@ module ncv_mem_stq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_i |-> cur_info_q == info_q[cur_slot])
   else $error("current store record differs from its slot");
+
+  a_poison_before_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      poison_merge |-> slot_rel[poison_beat_q.slot] >= stat_n_q)
+  else $error("poison merged into a store whose status has left");
 
   a_flush_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_flush |-> flush_rel < hdr_n_q)
