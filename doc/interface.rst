@@ -506,6 +506,11 @@ frees it. A response whose ID is free is dropped and counted as unexpected.
 A response for an ID that is draining after a kill is dropped and frees the
 ID.
 
+While an expired ID waits to be reported, BREADY (writes) or RREADY (reads)
+is held low. BREADY is held for at most 17 cycles and RREADY for at most 49
+cycles in a row, and every ID that expires is reported before its hold ends.
+Outside these holds both are high whenever the unit is out of reset.
+
 9 APB and RAS registers
 =======================
 

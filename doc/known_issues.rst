@@ -251,6 +251,7 @@ of them fails a test today.
        instance, and the abc engines give no counterexample trace.
    * - ID pool proofs
      - The read and write ID pools are proved at four and two IDs, not at 48
-       and 16. The read progress bound holds only with watchdog epochs at
-       least 16 cycles apart, and a steady stream of B responses on other IDs
-       can delay the report of a write time-out without bound.
+       and 16. At the product sizes the report bounds of
+       ``doc/microarchitecture.rst`` section 9.6 are checked by the pools'
+       own assertions and by unit tests with a response on another ID in
+       every cycle, not by a proof.

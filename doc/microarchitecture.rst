@@ -1025,6 +1025,37 @@ for a free ID is dropped and counted as unexpected. A kill sets the busy read
 IDs of killed loads draining, and they return to the pool when their last
 beat arrives.
 
+Each pool reports one expiry per cycle, lowest ID first. The write pool
+reports only in a cycle without a B response, because the write engine sends
+one RAS class per cycle. While a busy ID has expired and waits for its
+report, its pool holds BREADY or RREADY low. No response is taken during the
+hold, so no ID is freed or leaves quarantine, and each ID is reported at
+most once before the hold ends. One response taken before the hold may still
+reach the pool in its first cycle, because the write engine registers B. The
+following table gives the bounds, which hold for every ``WDOG_LIMIT``.
+
+.. list-table:: Expiry report bounds
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Pool
+     - Ready held
+     - Hold length, at most
+     - IDs reported in one hold
+   * - Write
+     - BREADY
+     - 17 cycles
+     - 16
+   * - Read
+     - RREADY
+     - 49 cycles
+     - 48
+
+An expired ID is reported before its hold ends, so at most 16 (write) or 48
+(read) cycles after it expires. R beats on other IDs never delayed a read
+report. The read hold keeps a reported ID from being freed by its late beat,
+allocated and expiring again ahead of a higher ID that is still waiting.
+
 9.7 Load-path loop budget
 -------------------------
 

@@ -202,6 +202,8 @@ The error units are as follows.
   and each B response counts at most one of ``WR_ERR``, ``LATE_RSP`` and
   ``UNEXP_RSP``. A time-out is reported in the first cycle without a B
   response, so the write engine never reports two classes in one cycle.
+  BREADY is held low while a time-out waits, which bounds that wait
+  (``doc/interface.rst`` section 8.3).
 
 5 Counters, status and interrupt
 ================================

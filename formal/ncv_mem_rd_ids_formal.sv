@@ -41,6 +41,7 @@ module ncv_mem_rd_ids_formal
   logic    [   IdW-1:0] expire_id;
   logic    [  RowW-1:0] expire_row;
   rob_id_t              expire_rob_id;
+  logic                 r_hold;
   logic    [CountW-1:0] quarantined;
   logic                 idle;
 
@@ -70,6 +71,7 @@ module ncv_mem_rd_ids_formal
       .expire_rob_id_o(expire_rob_id),
       .flush_i        (flush_i),
       .epoch_i        (epoch_i),
+      .r_hold_o       (r_hold),
       .quarantined_o  (quarantined),
       .idle_o         (idle)
   );
@@ -212,11 +214,13 @@ module ncv_mem_rd_ids_formal
   /* verilator lint_on PROCASSINIT */
   logic rst_past_q;
   logic axi_rst_past_q;
+  logic hold_past_q;
 
   always_ff @(posedge clk_i) begin
     started_q      <= 1'b1;
     rst_past_q     <= rst_ni;
     axi_rst_past_q <= axi_rst_ni;
+    hold_past_q    <= r_hold && rst_ni;
   end
 
   // Both resets in the first cycle, and the interconnect reset comes with
@@ -229,42 +233,9 @@ module ncv_mem_rd_ids_formal
   assume property (@(posedge clk_i) rst_ni || (!alloc_valid_i && !r_valid_i));
 
 `ifdef NCV_FORMAL_PROGRESS
-  // Epochs at least 16 cycles apart, as the default prescaler of
-  // ncv_mem_wdog delivers them. With an epoch every cycle a reported ID can
-  // be freed, allocated and expire again while a higher ID still waits.
-  logic [3:0] epoch_gap_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_gap_q <= '1;
-    end else if (epoch_i) begin
-      epoch_gap_q <= '0;
-    end else if (epoch_gap_q != '1) begin
-      epoch_gap_q <= epoch_gap_q + 4'd1;
-    end
-  end
-
-  assume property (@(posedge clk_i) !epoch_i || epoch_gap_q == '1);
-
-  // Bursts of at most four beats, so R traffic on an ID defers its expiry
-  // for a few cycles only
-  logic [NumIds-1:0][BeatCntW-1:0] burst_beats_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      burst_beats_q <= '0;
-    end else begin
-      for (int i = 0; i < NumIds; i++) begin
-        if (allocated && alloc_id == IdW'(i)) begin
-          burst_beats_q[i] <= '0;
-        end else if (beat_on[i]) begin
-          burst_beats_q[i] <= burst_beats_q[i] + BeatCntW'(1);
-        end
-      end
-    end
-  end
-
-  assume property (@(posedge clk_i) !r_valid_i || r_last_i || burst_beats_q[r_id_i] != '1);
+  // No beat is taken while RREADY is held, except one already registered
+  // in the first cycle of the hold. Epochs and burst lengths are free.
+  assume property (@(posedge clk_i) !r_valid_i || !r_hold || !hold_past_q);
 `endif
 
   // --------------------------------------------------------------------------
@@ -282,6 +253,7 @@ module ncv_mem_rd_ids_formal
   logic              delivery_matches;
   logic              drops_match;
   logic              status_matches;
+  logic              hold_matches;
 
   always_ff @(posedge clk_i) begin
     quar_past_q <= u_ids.quar_q;
@@ -311,6 +283,13 @@ module ncv_mem_rd_ids_formal
                        && unexpected == (r_valid_i && ref_free[r_id_i])
                        && drop_id == r_id_i;
     status_matches = quarantined == ref_quarantined_count && idle == !(|(ref_busy | ref_draining));
+    hold_matches = 1'b0;
+    for (int i = 0; i < NumIds; i++) begin
+      if (ref_busy[i] && ref_epochs_q[i] == 2'd2) begin
+        hold_matches = 1'b1;
+      end
+    end
+    hold_matches = r_hold == hold_matches;
   end
 
 `ifdef FORMAL
@@ -327,6 +306,7 @@ module ncv_mem_rd_ids_formal
   assert property (@(posedge clk_i) !started_q || !rst_ni || delivery_matches);
   assert property (@(posedge clk_i) !started_q || !rst_ni || drops_match);
   assert property (@(posedge clk_i) !started_q || !rst_ni || status_matches);
+  assert property (@(posedge clk_i) !started_q || !rst_ni || hold_matches);
 
 `ifdef NCV_FORMAL_PROGRESS
   for (genvar i = 0; i < NumIds; i++) begin : gen_progress_checks
@@ -374,6 +354,8 @@ module ncv_mem_rd_ids_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> drops_match);
   a_status_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) status_matches);
+  a_hold_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_matches);
 
 `ifdef NCV_FORMAL_PROGRESS
   for (genvar i = 0; i < NumIds; i++) begin : gen_progress_checks

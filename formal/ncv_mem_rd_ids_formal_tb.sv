@@ -82,9 +82,9 @@ module ncv_mem_rd_ids_formal_tb;
       alloc_row    = 2'($urandom);
       alloc_rob_id = rob_id_t'($urandom);
 
-      r_valid      = rst_n && $urandom_range(0, 2) == 0;
+      r_valid      = rst_n && $urandom_range(0, 2) == 0 && !u_formal.hold_past_q;
       r_id         = 2'($urandom);
-      r_last       = $urandom_range(0, 2) == 0 || u_formal.burst_beats_q[r_id] == 2'd3;
+      r_last       = $urandom_range(0, 2) == 0;
 
       flush        = '0;
       if ($urandom_range(0, 15) == 0) begin
@@ -93,7 +93,7 @@ module ncv_mem_rd_ids_formal_tb;
         flush.rob_id = rob_id_t'($urandom);
       end
 
-      epoch = $urandom_range(0, 3) == 0 && u_formal.epoch_gap_q == '1;
+      epoch = $urandom_range(0, 7) == 0;
 
       #1;
       expiries += int'(u_formal.expire_valid);

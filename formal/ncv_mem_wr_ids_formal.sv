@@ -45,6 +45,7 @@ module ncv_mem_wr_ids_formal
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PaddrW-1:0] event_addr;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic              b_hold;
   logic [CountW-1:0] quarantined;
   logic              idle;
 
@@ -76,6 +77,7 @@ module ncv_mem_wr_ids_formal
       .timeout_o    (timeout),
       .event_id_o   (event_id),
       .event_addr_o (event_addr),
+      .b_hold_o     (b_hold),
       .quarantined_o(quarantined),
       .idle_o       (idle)
   );
@@ -121,18 +123,21 @@ module ncv_mem_wr_ids_formal
 
   logic [NumIds-1:0][      1:0] ref_epochs_q;
   logic [NumIds-1:0][WaitW-1:0] wait_q;
+  logic [NumIds-1:0]            aged_out;
   logic [NumIds-1:0]            timed_out;
   logic [NumIds-1:0]            reported;
 
   always_comb begin
     for (int i = 0; i < NumIds; i++) begin
-      timed_out[i] = u_ids.busy_q[i] && ref_epochs_q[i] == 2'd2 && !b_on[i];
+      aged_out[i]  = u_ids.busy_q[i] && ref_epochs_q[i] == 2'd2;
+      timed_out[i] = aged_out[i] && !b_on[i];
       reported[i]  = timeout && event_id == IdW'(i);
     end
   end
 
   // The watchdog of an ID runs while one of its writes has sent its W burst,
-  // and restarts on every B response and when an idle ID takes a write
+  // and restarts on every B response and when an idle ID takes a write. The
+  // wait of a timed-out ID counts every cycle, B responses included.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_epochs_q <= '0;
@@ -147,7 +152,7 @@ module ncv_mem_wr_ids_formal
 
         if (!timed_out[i]) begin
           wait_q[i] <= '0;
-        end else if (!b_valid_i && !reported[i] && wait_q[i] != '1) begin
+        end else if (!reported[i] && wait_q[i] != '1) begin
           wait_q[i] <= wait_q[i] + WaitW'(1);
         end
       end
@@ -188,6 +193,7 @@ module ncv_mem_wr_ids_formal
   logic axi_rst_past_q;
   logic idle_past_q;
   logic issue_past_q;
+  logic hold_past_q;
 
   always_ff @(posedge clk_i) begin
     started_q      <= 1'b1;
@@ -195,6 +201,7 @@ module ncv_mem_wr_ids_formal
     axi_rst_past_q <= axi_rst_ni;
     idle_past_q    <= idle;
     issue_past_q   <= issue_i;
+    hold_past_q    <= b_hold && rst_ni;
   end
 
   // Resets as for the read pool. W follows its AW, and B follows its W or
@@ -209,21 +216,9 @@ module ncv_mem_wr_ids_formal
   assume property (@(posedge clk_i) !b_valid_i || bus_legal_b[b_id_i] || bus_aw_q[b_id_i] == '0);
 
 `ifdef NCV_FORMAL_PROGRESS
-  // Epochs at least 16 cycles apart, as the default prescaler of
-  // ncv_mem_wdog delivers them
-  logic [3:0] epoch_gap_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_gap_q <= '1;
-    end else if (epoch_i) begin
-      epoch_gap_q <= '0;
-    end else if (epoch_gap_q != '1) begin
-      epoch_gap_q <= epoch_gap_q + 4'd1;
-    end
-  end
-
-  assume property (@(posedge clk_i) !epoch_i || epoch_gap_q == '1);
+  // The write engine registers B, so no response reaches the pool in the
+  // cycle after BREADY was held. Epochs are free.
+  assume property (@(posedge clk_i) !b_valid_i || !hold_past_q);
 `endif
 
   // --------------------------------------------------------------------------
@@ -243,6 +238,7 @@ module ncv_mem_wr_ids_formal
   logic                                chained;
   logic                                overlaps;
   logic                                expiry_legal;
+  logic                                hold_matches;
   logic                                events_match;
   logic                                status_matches;
 
@@ -305,6 +301,7 @@ module ncv_mem_wr_ids_formal
                                        : !u_ids.busy_q[req_id] && bus_aw_q[req_id] == '0));
 
     expiry_legal = timeout == (!b_valid_i && |timed_out) && (!timeout || timed_out[event_id]);
+    hold_matches = b_hold == |aged_out;
     status_matches = quarantined == CountW'($countones(u_ids.quar_q)) && idle == !(|u_ids.busy_q);
     events_match   = !b_valid_i
                      || (late == u_ids.quar_q[b_id_i] && unexpected == (bus_aw_q[b_id_i] == '0)
@@ -328,12 +325,13 @@ module ncv_mem_wr_ids_formal
 
   assert property (@(posedge clk_i) !started_q || !rst_ni || handed_out_free);
   assert property (@(posedge clk_i) !started_q || !rst_ni || expiry_legal);
+  assert property (@(posedge clk_i) !started_q || !rst_ni || hold_matches);
   assert property (@(posedge clk_i) !started_q || !rst_ni || events_match);
   assert property (@(posedge clk_i) !started_q || !rst_ni || status_matches);
 
 `ifdef NCV_FORMAL_PROGRESS
   for (genvar i = 0; i < NumIds; i++) begin : gen_progress_checks
-    assert property (@(posedge clk_i) !started_q || !rst_ni || wait_q[i] < WaitW'(NumIds));
+    assert property (@(posedge clk_i) !started_q || !rst_ni || wait_q[i] <= WaitW'(NumIds));
   end
 `endif
 
@@ -382,6 +380,8 @@ module ncv_mem_wr_ids_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> handed_out_free);
   a_expiry_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) expiry_legal);
+  a_hold_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_matches);
   a_events_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> events_match);
   a_status_matches :
@@ -390,7 +390,7 @@ module ncv_mem_wr_ids_formal
 `ifdef NCV_FORMAL_PROGRESS
   for (genvar i = 0; i < NumIds; i++) begin : gen_progress_checks
     a_expiry_in_time :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[i] < WaitW'(NumIds));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[i] <= WaitW'(NumIds));
   end
 `endif
 `endif

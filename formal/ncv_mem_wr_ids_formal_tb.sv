@@ -97,7 +97,7 @@ module ncv_mem_wr_ids_formal_tb;
       // B after its W, or now and then on an AWID with nothing outstanding
       b_id = 1'($urandom);
       b_resp = 2'($urandom);
-      b_valid = rst_n && $urandom_range(0, 3) == 0 &&
+      b_valid = rst_n && !u_formal.hold_past_q && $urandom_range(0, 3) == 0 &&
           (u_formal.bus_w_q[b_id] != '0 ||
            (u_formal.bus_aw_q[b_id] == '0 && $urandom_range(0, 9) == 0));
 
@@ -108,7 +108,7 @@ module ncv_mem_wr_ids_formal_tb;
       req_valid = $urandom_range(0, 1) == 0;
       req_region = 1'($urandom);
       req_mask = 2'($urandom);
-      epoch = $urandom_range(0, 3) == 0 && u_formal.epoch_gap_q == '1;
+      epoch = $urandom_range(0, 7) == 0;
 
       // req_ok follows B through the expiry precedence, so it is read last
       #1;

@@ -45,6 +45,9 @@ module ncv_mem_rd_ids
     input flush_t flush_i,
     input logic   epoch_i,
 
+    // RREADY is held low while an expiry waits
+    output logic r_hold_o,
+
     output logic [CountW-1:0] quarantined_o,
     output logic              idle_o
 );
@@ -103,6 +106,19 @@ module ncv_mem_rd_ids
       killed[i] = busy_q[i] && flush_hits(flush_i, rob_id_q[i]);
       expired[i] = (busy_q[i] || drain_q[i]) && age_q[i] == AgeExpired
                    && !(r_valid_i && r_id_i == IdW'(i));
+    end
+  end
+
+  // While a busy ID waits for its report, no beat is taken, so no ID is
+  // freed and allocated again ahead of it and every ID is reported at most
+  // once in that time. The hold is formed from registers only, because
+  // RREADY goes straight to the port.
+  always_comb begin
+    r_hold_o = 1'b0;
+    for (int i = 0; i < NumIds; i++) begin
+      if (busy_q[i] && age_q[i] == AgeExpired) begin
+        r_hold_o = 1'b1;
+      end
     end
   end
 
@@ -259,6 +275,30 @@ module ncv_mem_rd_ids
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       expire_pick == (live_expired & ~(live_expired - NumIds'(1))))
   else $error("read expiry pick is not the lowest live expiry");
+
+  // No ID is freed while RREADY is held, so every ID is reported at most
+  // once in a hold. One beat taken before the hold may still arrive in its
+  // first cycle.
+  logic                        r_hold_q;
+  logic [$clog2(NumIds+2)-1:0] hold_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_hold_q      <= 1'b0;
+      hold_cycles_q <= '0;
+    end else begin
+      r_hold_q      <= r_hold_o;
+      hold_cycles_q <= r_hold_o ? hold_cycles_q + 1'b1 : '0;
+    end
+  end
+
+  a_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_hold_q && r_hold_o |-> !r_valid_i)
+  else $error("R beat taken while RREADY was held");
+
+  a_hold_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_hold_o |-> 32'(hold_cycles_q) <= NumIds)
+  else $error("RREADY held past %0d cycles", NumIds + 1);
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> alloc_ready_o)

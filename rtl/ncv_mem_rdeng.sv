@@ -84,8 +84,10 @@ module ncv_mem_rdeng
   rob_id_t              expire_rob_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign r_ready_o = 1'b1;
-  assign r_fire    = r_valid_i;
+  logic                 r_hold;
+
+  assign r_ready_o = !r_hold;
+  assign r_fire    = r_valid_i && !r_hold;
 
   ncv_mem_rd_ids #(
       .NumIds(NumReadIds),
@@ -113,6 +115,7 @@ module ncv_mem_rdeng
       .expire_rob_id_o(expire_rob_id),
       .flush_i        (flush_i),
       .epoch_i        (epoch_i),
+      .r_hold_o       (r_hold),
       .quarantined_o  (quarantined_o),
       .idle_o         (idle_o)
   );

@@ -46,6 +46,9 @@ module ncv_mem_wr_ids
     output logic [   IdW-1:0] event_id_o,
     output logic [PaddrW-1:0] event_addr_o,
 
+    // BREADY is held low while an expiry waits
+    output logic b_hold_o,
+
     output logic [CountW-1:0] quarantined_o,
     output logic              idle_o
 );
@@ -139,6 +142,7 @@ module ncv_mem_wr_ids
 
   logic                 b_busy;
   logic [NumWrites-1:0] b_slot;
+  logic [   NumIds-1:0] aged_out;
   logic [   NumIds-1:0] expired;
   logic [   NumIds-1:0] expire_pick;
   logic [   NumIds-1:0] aging;
@@ -156,10 +160,16 @@ module ncv_mem_wr_ids
       aging[i] = wcount_q[i] != '0;
     end
     for (int i = 0; i < NumIds; i++) begin
-      expired[i] = busy_q[i] && age_q[i] == AgeExpired && !(b_valid_i && b_id_i == IdW'(i));
+      aged_out[i] = busy_q[i] && age_q[i] == AgeExpired;
+      expired[i]  = aged_out[i] && !(b_valid_i && b_id_i == IdW'(i));
     end
     expire_pick = expired & ~(expired - NumIds'(1));
   end
+
+  // An expiry is reported only in a cycle without a B response. Holding
+  // BREADY low while one waits lets the registered B drain, so a stream of
+  // responses on other IDs delays a report by one cycle at most.
+  assign b_hold_o = |aged_out;
 
   // One event per cycle. A B response takes precedence and an expiry waits.
   always_comb begin
@@ -333,6 +343,29 @@ module ncv_mem_wr_ids
   a_chain_single_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> $countones(overlap_ids) <= 1)
   else $error("write sent while it overlaps writes on two IDs");
+
+  // No ID leaves quarantine while BREADY is held, so every ID is reported
+  // at most once in a hold and the hold ends within NumIds + 1 cycles
+  logic                        b_hold_q;
+  logic [$clog2(NumIds+2)-1:0] hold_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_hold_q      <= 1'b0;
+      hold_cycles_q <= '0;
+    end else begin
+      b_hold_q      <= b_hold_o;
+      hold_cycles_q <= b_hold_o ? hold_cycles_q + 1'b1 : '0;
+    end
+  end
+
+  a_b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_hold_q |-> !b_valid_i)
+  else $error("B response taken while BREADY was held");
+
+  a_hold_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_hold_o |-> 32'(hold_cycles_q) <= NumIds)
+  else $error("BREADY held past %0d cycles", NumIds + 1);
 
   for (genvar i = 0; i < NumIds; i++) begin : gen_id_asserts
     a_w_before_b :

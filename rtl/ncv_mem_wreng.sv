@@ -174,31 +174,34 @@ module ncv_mem_wreng
     end
   end
 
-  assign job_slot  = job_valid_q ? StSlots'(1) << job_q.slot : '0;
-  assign w_busy_o  = track_w_busy | job_slot;
+  assign job_slot = job_valid_q ? StSlots'(1) << job_q.slot : '0;
+  assign w_busy_o = track_w_busy | job_slot;
 
-  assign issue     = job_valid_q && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
-  assign b_ready_o = 1'b1;
-
+  assign issue    = job_valid_q && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
   // B response register
   // The pool and the tracking see B one cycle after the bus, which keeps the
   // response port off their update logic. It is reset with the bus, so a
   // response taken during a unit-only reset still frees its quarantined ID.
+  logic           b_hold;
+  logic           b_take;
   logic           b_valid_q;
   logic [IdW-1:0] b_id_q;
   logic [    1:0] b_resp_q;
   logic           ids_idle;
 
+  assign b_ready_o = !b_hold;
+  assign b_take    = b_valid_i && !b_hold;
+
   always_ff @(posedge clk_i or negedge axi_rst_ni) begin
     if (!axi_rst_ni) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= b_valid_i;
+      b_valid_q <= b_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_valid_i) begin
+    if (b_take) begin
       b_id_q   <= IdW'(b_id_i);
       b_resp_q <= b_resp_i;
     end
@@ -226,6 +229,7 @@ module ncv_mem_wreng
       .b_id_i       (b_id_q),
       .b_resp_i     (b_resp_q),
       .epoch_i      (epoch_i),
+      .b_hold_o     (b_hold),
       .b_err_o      (b_err),
       .late_o       (late),
       .unexpected_o (unexpected),

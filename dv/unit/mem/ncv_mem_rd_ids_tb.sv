@@ -40,6 +40,7 @@ module ncv_mem_rd_ids_tb;
   rob_id_t                  expire_rob_id;
   flush_t                   flush;
   logic    [WdogLimitW-1:0] wdog_limit;
+  logic                     r_hold;
   logic    [    CountW-1:0] quarantined;
   logic                     idle;
 
@@ -80,6 +81,7 @@ module ncv_mem_rd_ids_tb;
       .expire_rob_id_o(expire_rob_id),
       .flush_i        (flush),
       .epoch_i        (epoch),
+      .r_hold_o       (r_hold),
       .quarantined_o  (quarantined),
       .idle_o         (idle)
   );
@@ -349,6 +351,131 @@ module ncv_mem_rd_ids_tb;
     check_pool("after exhaustion");
   endtask
 
+  // An R beat on another ID in every cycle. The bench registers the R
+  // channel as the read engine may, so a beat taken in the last cycle before
+  // the hold still reaches the pool in its first cycle. Two stream reads of
+  // four beats each follow one another on their own IDs.
+  task automatic case_expiry_under_beats(input int unsigned count);
+    int unsigned           left        [     $];
+    int unsigned           stream      [     $];
+    int unsigned           beats_sent  [NumIds];
+    bit                    r_next;
+    logic        [IdW-1:0] r_next_id;
+    bit                    r_next_last;
+    int unsigned           cycle;
+    int unsigned           hold_start;
+    int unsigned           r_taken;
+    int unsigned           r_held;
+    bit                    hold_seen;
+    int                    fresh;
+
+    // Reads left to time out, the last on the highest ID
+    for (int unsigned n = 0; n < count; n++) begin
+      alloc(n % 64, 6'(n % 32), id_a);
+      left.push_back(id_a);
+    end
+
+    r_next      = 1'b0;
+    r_next_id   = '0;
+    r_next_last = 1'b0;
+    r_taken     = 0;
+    r_held      = 0;
+    hold_seen   = 1'b0;
+    hold_start  = 0;
+    cycle       = 0;
+    while (left.size() != 0 && cycle < 4 * 8 * (1 << PrescaleW)) begin
+      r_valid = r_next;
+      r_id    = r_next_id;
+      r_last  = r_next_last;
+      fresh   = stream.size() < 2 ? ref_lowest_free() : -1;
+      if (fresh >= 0) begin
+        alloc_valid  = 1'b1;
+        alloc_row    = RowW'(32);
+        alloc_rob_id = 6'd40;
+      end
+      #3;
+
+      // A beat reaching the pool belongs to a stream read
+      if (r_valid) begin
+        check(deliver_valid && int'(deliver_row) == int'(ref_row[r_id] + ref_beat[r_id]), $sformatf(
+              "stream beat on ID %0d delivered to its row", r_id));
+        ref_beat[r_id]++;
+        if (r_last) ref_state[r_id] = RefFree;
+      end
+
+      if (r_hold) begin
+        if (!hold_seen) hold_start = cycle;
+        hold_seen = 1'b1;
+        check(cycle - hold_start <= NumIds, $sformatf(
+              "RREADY held for %0d cycles", cycle - hold_start + 1));
+      end else begin
+        hold_seen = 1'b0;
+      end
+      if (expire_valid) begin
+        int found[$];
+        found = left.find_first_index(x) with (x == int'(expire_id));
+        check(found.size() == 1, $sformatf("expiry of ID %0d expected", expire_id));
+        check(r_hold && cycle - hold_start < NumIds, $sformatf(
+              "expiry of ID %0d reported %0d cycles into the hold", expire_id, cycle - hold_start));
+        ref_state[expire_id] = RefQuarantined;
+        if (found.size() == 1) left.delete(found[0]);
+      end
+
+      if (fresh >= 0) begin
+        check(alloc_ready && int'(alloc_id) == fresh, "stream read takes the lowest free ID");
+        ref_state[fresh]  = RefBusy;
+        ref_row[fresh]    = 32;
+        ref_beat[fresh]   = 0;
+        ref_rob[fresh]    = 6'd40;
+        beats_sent[fresh] = 0;
+      end
+
+      // Bus side, decided before the edge
+      r_next = 1'b0;
+      if (stream.size() != 0) begin
+        if (r_hold) begin
+          r_held++;
+        end else begin
+          r_next      = 1'b1;
+          r_next_id   = IdW'(stream[0]);
+          r_next_last = beats_sent[stream[0]] == Burst - 1;
+          beats_sent[stream[0]]++;
+          r_taken++;
+          if (r_next_last) void'(stream.pop_front());
+        end
+      end
+      if (fresh >= 0) stream.push_back(fresh);
+      step();
+      cycle++;
+    end
+
+    check(left.size() == 0, $sformatf("%0d read expiries not reported under R traffic", left.size()
+          ));
+    check(r_taken > 8 * (1 << PrescaleW), $sformatf("only %0d R beats taken", r_taken));
+    check(r_held != 0, "no R beat was held back");
+    $display("r stream: %0d reads expired, %0d cycles, %0d beats taken, %0d held", count, cycle,
+             r_taken, r_held);
+
+    // Stream finished, then the late responses
+    r_valid = r_next;
+    r_id    = r_next_id;
+    r_last  = r_next_last;
+    #3;
+    if (r_valid) ref_beat[r_id]++;
+    if (r_valid && r_last) ref_state[r_id] = RefFree;
+    step();
+    while (stream.size() != 0) begin
+      r_beat(stream[0], beats_sent[stream[0]] == Burst - 1);
+      beats_sent[stream[0]]++;
+      if (beats_sent[stream[0]] == Burst) void'(stream.pop_front());
+    end
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      if (ref_state[i] == RefQuarantined) r_beat(i, 1'b1);
+    end
+    check_pool("after the expiries under R traffic");
+    check(idle && quarantined == 0, "pool idle and nothing quarantined after the late beats");
+  endtask
+
   // --------------------------------------------------------------------------
   // Random traffic
   // --------------------------------------------------------------------------
@@ -411,6 +538,8 @@ module ncv_mem_rd_ids_tb;
     case_stray_response();
     case_interconnect_reset();
     case_pool_exhausted();
+    case_expiry_under_beats(1);
+    case_expiry_under_beats(NumIds - 2);
 
     wdog_limit = 16'hffff;
     unit_reset(1'b1);

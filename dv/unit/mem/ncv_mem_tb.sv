@@ -505,11 +505,24 @@ module ncv_mem_tb;
     end
   end
 
+  // A response stays on its channel until its ready is seen at an edge
+  bit r_taken;
+  bit b_taken;
+
+  always @(posedge clk) begin
+    r_taken = axi_rsp.r_valid && axi_req.r_ready;
+    b_taken = axi_rsp.b_valid && axi_req.b_ready;
+  end
+
   // R beats in AR order, B in W order
   always @(negedge clk) begin
-    axi_rsp.r_valid <= 1'b0;
-    axi_rsp.b_valid <= 1'b0;
-    if (rst_n && ar_q.size() != 0 && cycle >= ar_q[0].due) begin
+    if (!rst_n || !axi_rsp.r_valid || r_taken) begin
+      axi_rsp.r_valid <= 1'b0;
+    end
+    if (!rst_n || !axi_rsp.b_valid || b_taken) begin
+      axi_rsp.b_valid <= 1'b0;
+    end
+    if (rst_n && (!axi_rsp.r_valid || r_taken) && ar_q.size() != 0 && cycle >= ar_q[0].due) begin
       automatic longint unsigned addr = ar_q[0].addr + longint'(32 * r_beat);
       axi_rsp.r_valid <= 1'b1;
       axi_rsp.r.id    <= AxiIdW'(ar_q[0].id);
@@ -525,7 +538,7 @@ module ncv_mem_tb;
         r_beat = 0;
       end
     end
-    if (rst_n && b_q.size() != 0 && cycle >= b_q[0].due) begin
+    if (rst_n && (!axi_rsp.b_valid || b_taken) && b_q.size() != 0 && cycle >= b_q[0].due) begin
       automatic burst_t done = b_q.pop_front();
       automatic int unsigned strobed = strobed_n.pop_front();
       repeat (strobed) byte_pend[strobed_q.pop_front()]--;

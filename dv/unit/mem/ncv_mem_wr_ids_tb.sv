@@ -39,6 +39,7 @@ module ncv_mem_wr_ids_tb;
   logic               timeout;
   logic [    IdW-1:0] event_id;
   logic [ PaddrW-1:0] event_addr;
+  logic               b_hold;
   logic [ CountW-1:0] quarantined;
   logic               idle;
 
@@ -74,6 +75,7 @@ module ncv_mem_wr_ids_tb;
       .timeout_o    (timeout),
       .event_id_o   (event_id),
       .event_addr_o (event_addr),
+      .b_hold_o     (b_hold),
       .quarantined_o(quarantined),
       .idle_o       (idle)
   );
@@ -265,6 +267,110 @@ module ncv_mem_wr_ids_tb;
     step();
   endtask
 
+  // A B response on another ID in every cycle. The bench stands for the
+  // write engine, which takes B only while BREADY is high and hands it to the
+  // pool one cycle later. Every cycle offers a write to one region, so the
+  // stream chains on a single ID and its W burst follows a cycle later.
+  task automatic case_timeout_under_b_stream(input int unsigned count);
+    int unsigned           left       [$];
+    int unsigned           timed_out  [$];
+    int unsigned           on_bus     [$];
+    int unsigned           w_next     [$];
+    bit                    b_next;
+    logic        [IdW-1:0] b_next_id;
+    int unsigned           cycle;
+    int unsigned           hold_start;
+    int unsigned           b_taken;
+    int unsigned           b_held;
+    bit                    hold_seen;
+
+    // Writes left to time out, the last on the highest ID
+    for (int unsigned n = 0; n < count; n++) begin
+      offer(Base + PaddrW'('h10_0000 + 'h80 * n), 0, 32, 1'b1, ok, id_a);
+      check(ok, "write to time out gets an ID");
+      left.push_back(id_a);
+    end
+    timed_out  = left;
+
+    b_next     = 1'b0;
+    b_next_id  = 0;
+    b_taken    = 0;
+    b_held     = 0;
+    hold_seen  = 1'b0;
+    hold_start = 0;
+    cycle      = 0;
+    while (left.size() != 0 && cycle < 4 * Limit * (1 << PrescaleW)) begin
+      b_valid    = b_next;
+      b_id       = b_next_id;
+      w_done     = w_next.size() != 0;
+      w_done_id  = w_next.size() != 0 ? IdW'(w_next[0]) : '0;
+      req_valid  = 1'b1;
+      req_region = RegionW'('h400);
+      req_mask   = strobes(0, 32);
+      req_addr   = {req_region, 7'd0};
+      #3;
+
+      // Hold length and the reports it waits for
+      if (b_hold) begin
+        if (!hold_seen) hold_start = cycle;
+        hold_seen = 1'b1;
+        check(cycle - hold_start <= NumIds, $sformatf(
+              "BREADY held for %0d cycles", cycle - hold_start + 1));
+      end else begin
+        hold_seen = 1'b0;
+      end
+      if (timeout) begin
+        int found[$];
+        found = left.find_first_index(x) with (x == int'(event_id));
+        check(found.size() == 1, $sformatf("time-out of ID %0d expected", event_id));
+        check(b_hold && cycle - hold_start <= NumIds, $sformatf(
+              "time-out of ID %0d reported %0d cycles into the hold", event_id, cycle - hold_start
+              ));
+        if (found.size() == 1) left.delete(found[0]);
+      end
+
+      // Bus side, decided before the edge
+      issue = req_ok;
+      if (w_next.size() != 0) on_bus.push_back(w_next.pop_front());
+      if (issue) w_next.push_back(int'(req_id));
+      b_next = 1'b0;
+      if (on_bus.size() != 0) begin
+        if (b_hold) begin
+          b_held++;
+        end else begin
+          b_next    = 1'b1;
+          b_next_id = IdW'(on_bus.pop_front());
+          b_taken++;
+        end
+      end
+      step();
+      cycle++;
+    end
+
+    check(left.size() == 0, $sformatf(
+          "%0d write time-outs not reported under B traffic", left.size()));
+    check(b_taken > Limit * (1 << PrescaleW), $sformatf("only %0d B responses taken", b_taken));
+    check(b_held != 0, "no B response was held back");
+    $display("b stream: %0d writes timed out, %0d cycles, %0d B taken, %0d held", count, cycle,
+             b_taken, b_held);
+
+    // Stream drained, then one late response per timed-out write
+    b_valid = b_next;
+    b_id    = b_next_id;
+    step();
+    while (w_next.size() != 0) begin
+      w_done    = 1'b1;
+      w_done_id = IdW'(w_next[0]);
+      on_bus.push_back(w_next.pop_front());
+      step();
+    end
+    while (on_bus.size() != 0) respond(IdW'(on_bus.pop_front()), AxiRespOkay);
+    foreach (timed_out[i]) respond(IdW'(timed_out[i]), AxiRespOkay);
+    #3;
+    check(idle && quarantined == 0, "pool idle and nothing quarantined after the late responses");
+    step();
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -285,6 +391,8 @@ module ncv_mem_wr_ids_tb;
     case_write_error();
     case_timeout_quarantine();
     case_stray();
+    case_timeout_under_b_stream(1);
+    case_timeout_under_b_stream(12);
 
     if (errors == 0 && checks > 0) begin
       $display("PASS ncv_mem_wr_ids: %0d checks", checks);
