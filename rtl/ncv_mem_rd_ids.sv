@@ -122,25 +122,27 @@ module ncv_mem_rd_ids
     end
   end
 
-  // Lowest live expiry first
+  // Lowest busy expiry first
   // The pick tests every lower ID at once and selects with AND-OR, because
-  // a borrow chain or a priority mux over 48 IDs is too slow behind the
-  // flush compare.
-  logic [NumIds-1:0] live_expired;
+  // a borrow chain or a priority mux over 48 IDs is too slow. It ignores the
+  // flush, which only decides whether the picked ID is reported. A killed ID
+  // taken by the pick is quarantined without a report, so a live ID behind
+  // it waits one cycle longer, and the flush compare stays off the select.
+  logic [NumIds-1:0] busy_expired;
   logic [NumIds-1:0] expire_pick;
 
   always_comb begin
-    live_expired    = expired & busy_q & ~killed;
-    expire_valid_o  = |live_expired;
+    busy_expired    = expired & busy_q;
     expire_id_o     = '0;
     expire_row_o    = '0;
     expire_rob_id_o = '0;
     for (int i = 0; i < NumIds; i++) begin
-      expire_pick[i]  = live_expired[i] && !(|(live_expired & NumIds'((64'(1) << i) - 64'(1))));
+      expire_pick[i]  = busy_expired[i] && !(|(busy_expired & NumIds'((64'(1) << i) - 64'(1))));
       expire_id_o     = expire_id_o | (expire_pick[i] ? IdW'(i) : '0);
       expire_row_o    = expire_row_o | (expire_pick[i] ? row_q[i] : '0);
       expire_rob_id_o = expire_rob_id_o | (expire_pick[i] ? rob_id_q[i] : '0);
     end
+    expire_valid_o = |(expire_pick & ~killed);
   end
 
   // --------------------------------------------------------------------------
@@ -178,7 +180,7 @@ module ncv_mem_rd_ids
         age_d[i] = age_q[i] + 2'd1;
       end
 
-      if (expired[i] && (expire_pick[i] || !live_expired[i])) begin
+      if (expired[i] && (expire_pick[i] || killed[i] || !busy_q[i])) begin
         busy_d[i]  = 1'b0;
         drain_d[i] = 1'b0;
         quar_d[i]  = 1'b1;
@@ -273,8 +275,8 @@ module ncv_mem_rd_ids
 
   a_expire_lowest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      expire_pick == (live_expired & ~(live_expired - NumIds'(1))))
-  else $error("read expiry pick is not the lowest live expiry");
+      expire_pick == (busy_expired & ~(busy_expired - NumIds'(1))))
+  else $error("read expiry pick is not the lowest busy expiry");
 
   // No ID is freed while RREADY is held, so every ID is reported at most
   // once in a hold. One beat taken before the hold may still arrive in its
