@@ -168,10 +168,9 @@ measured figure and the make target that measured it.
        misses by 289.5 ps, from the gather element table through the walk's
        row readiness into the element flags, where it missed by 1,197.1 ps
        before. ``ncv_mem`` as a whole has not been synthesized again
-       (``syn/README.rst`` section 6.2). Synthesized alone, ``ncv_mem_wreng``
-       misses by 272.5 ps (store buffer read through the check-bit decode to
-       the RAS event output, port to port) and ``ncv_mem_stq`` by 127.5 ps
-       (data beat input to the poison flags). ``ncv_issue`` misses by
+       (``syn/README.rst`` section 6.2). Synthesized alone,
+       ``ncv_mem_wreng``, ``ncv_mem_stq`` and ``ncv_mem_rd_ids`` meet with
+       267.8 ps, 186.0 ps and 198.1 ps left. ``ncv_issue`` misses by
        176.9 ps from ``flush_i`` to ``select_rob_id_o``, an output only the
        unit testbench reads; its paths to the address-unit and permutation
        micro-ops have 51.9 ps and 1.1 ps left. The bottom-up full-design

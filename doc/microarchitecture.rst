@@ -1025,9 +1025,11 @@ for a free ID is dropped and counted as unexpected. A kill sets the busy read
 IDs of killed loads draining, and they return to the pool when their last
 beat arrives.
 
-Each pool reports one expiry per cycle, lowest ID first. The write pool
-reports only in a cycle without a B response, because the write engine sends
-one RAS class per cycle. While a busy ID has expired and waits for its
+Each pool reports one expiry per cycle, lowest ID first. The read pool picks
+among busy IDs before the kill compare, and a picked ID whose load is killed
+in that cycle is quarantined without a report. The write pool reports only
+in a cycle without a B response, because the write engine sends one RAS
+class per cycle. While a busy ID has expired and waits for its
 report, its pool holds BREADY or RREADY low. No response is taken during the
 hold, so no ID is freed or leaves quarantine, and each ID is reported at
 most once before the hold ends. One response taken before the hold may still
