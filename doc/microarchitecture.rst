@@ -933,9 +933,11 @@ The address queue and the walk start of its entries are in ncv_mem_staq.
 
 A store reports its status once its last request and its last data beat are
 in. Its write limit (vl, or the trapping element) is registered with the
-status, before the store can commit. A poisoned data word is found as the beat arrives. The lowest active
-element with a byte in a poisoned word completes the store with cause 19 at
-that element. Only the elements below it reach memory, as for an address
+status, before the store can commit. The lowest active element with a byte
+in a poisoned word is found as each beat arrives and is merged into the
+store's record in the next cycle, and a status that leaves in that cycle
+takes the merged value. The lowest such element of the store completes it
+with cause 19 at that element. Only the elements below it reach memory, as for an address
 fault, and an address fault at the same element is reported in its place.
 
 After the host commits the store, the drain reads its address queue entries
@@ -946,7 +948,9 @@ fault. Every other form is walked one field element per cycle, and each field
 element is placed at its byte in the beat with its strobes set when its
 element (segment) is active and below the fault. A double-bit error found in
 the data buffer sends that W beat with all strobes cleared and is logged in
-RAS. Poison is not counted again there, because the VRF read that produced it
+RAS. The check bits are decoded in the cycle the W beat is formed, and the
+event leaves from a register in the next cycle. Poison is not counted again
+there, because the VRF read that produced it
 was counted. A walked store counts each data word once, however many W beats
 read it.
 
@@ -1065,6 +1069,39 @@ Either way the ID is quarantined until a late response frees it. A response
 for a free ID is dropped and counted as unexpected. A kill sets the busy read
 IDs of killed loads draining, and they return to the pool when their last
 beat arrives.
+
+Each pool reports one expiry per cycle, lowest ID first. The read pool picks
+among busy IDs before the kill compare, and a picked ID whose load is killed
+in that cycle is quarantined without a report. The write pool reports only
+in a cycle without a B response, because the write engine sends one RAS
+class per cycle. While a busy ID has expired and waits for its
+report, its pool holds BREADY or RREADY low. No response is taken during the
+hold, so no ID is freed or leaves quarantine, and each ID is reported at
+most once before the hold ends. One response taken before the hold may still
+reach the pool in its first cycle, because the write engine registers B. The
+following table gives the bounds, which hold for every ``WDOG_LIMIT``.
+
+.. list-table:: Expiry report bounds
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Pool
+     - Ready held
+     - Hold length, at most
+     - IDs reported in one hold
+   * - Write
+     - BREADY
+     - 17 cycles
+     - 16
+   * - Read
+     - RREADY
+     - 49 cycles
+     - 48
+
+An expired ID is reported before its hold ends, so at most 16 (write) or 48
+(read) cycles after it expires. R beats on other IDs never delayed a read
+report. The read hold keeps a reported ID from being freed by its late beat,
+allocated and expiring again ahead of a higher ID that is still waiting.
 
 9.7 Load-path loop budget
 -------------------------

@@ -45,6 +45,9 @@ module ncv_mem_rd_ids
     input flush_t flush_i,
     input logic   epoch_i,
 
+    // RREADY is held low while an expiry waits
+    output logic r_hold_o,
+
     output logic [CountW-1:0] quarantined_o,
     output logic              idle_o
 );
@@ -106,25 +109,40 @@ module ncv_mem_rd_ids
     end
   end
 
-  // Lowest live expiry first
+  // While a busy ID waits for its report, no beat is taken, so no ID is
+  // freed and allocated again ahead of it and every ID is reported at most
+  // once in that time. The hold is formed from registers only, because
+  // RREADY goes straight to the port.
+  always_comb begin
+    r_hold_o = 1'b0;
+    for (int i = 0; i < NumIds; i++) begin
+      if (busy_q[i] && age_q[i] == AgeExpired) begin
+        r_hold_o = 1'b1;
+      end
+    end
+  end
+
+  // Lowest busy expiry first
   // The pick tests every lower ID at once and selects with AND-OR, because
-  // a borrow chain or a priority mux over 48 IDs is too slow behind the
-  // flush compare.
-  logic [NumIds-1:0] live_expired;
+  // a borrow chain or a priority mux over 48 IDs is too slow. It ignores the
+  // flush, which only decides whether the picked ID is reported. A killed ID
+  // taken by the pick is quarantined without a report, so a live ID behind
+  // it waits one cycle longer, and the flush compare stays off the select.
+  logic [NumIds-1:0] busy_expired;
   logic [NumIds-1:0] expire_pick;
 
   always_comb begin
-    live_expired    = expired & busy_q & ~killed;
-    expire_valid_o  = |live_expired;
+    busy_expired    = expired & busy_q;
     expire_id_o     = '0;
     expire_row_o    = '0;
     expire_rob_id_o = '0;
     for (int i = 0; i < NumIds; i++) begin
-      expire_pick[i]  = live_expired[i] && !(|(live_expired & NumIds'((64'(1) << i) - 64'(1))));
+      expire_pick[i]  = busy_expired[i] && !(|(busy_expired & NumIds'((64'(1) << i) - 64'(1))));
       expire_id_o     = expire_id_o | (expire_pick[i] ? IdW'(i) : '0);
       expire_row_o    = expire_row_o | (expire_pick[i] ? row_q[i] : '0);
       expire_rob_id_o = expire_rob_id_o | (expire_pick[i] ? rob_id_q[i] : '0);
     end
+    expire_valid_o = |(expire_pick & ~killed);
   end
 
   // --------------------------------------------------------------------------
@@ -162,7 +180,7 @@ module ncv_mem_rd_ids
         age_d[i] = age_q[i] + 2'd1;
       end
 
-      if (expired[i] && (expire_pick[i] || !live_expired[i])) begin
+      if (expired[i] && (expire_pick[i] || killed[i] || !busy_q[i])) begin
         busy_d[i]  = 1'b0;
         drain_d[i] = 1'b0;
         quar_d[i]  = 1'b1;
@@ -257,8 +275,32 @@ module ncv_mem_rd_ids
 
   a_expire_lowest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      expire_pick == (live_expired & ~(live_expired - NumIds'(1))))
-  else $error("read expiry pick is not the lowest live expiry");
+      expire_pick == (busy_expired & ~(busy_expired - NumIds'(1))))
+  else $error("read expiry pick is not the lowest busy expiry");
+
+  // No ID is freed while RREADY is held, so every ID is reported at most
+  // once in a hold. One beat taken before the hold may still arrive in its
+  // first cycle.
+  logic                        r_hold_q;
+  logic [$clog2(NumIds+2)-1:0] hold_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_hold_q      <= 1'b0;
+      hold_cycles_q <= '0;
+    end else begin
+      r_hold_q      <= r_hold_o;
+      hold_cycles_q <= r_hold_o ? hold_cycles_q + 1'b1 : '0;
+    end
+  end
+
+  a_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_hold_q && r_hold_o |-> !r_valid_i)
+  else $error("R beat taken while RREADY was held");
+
+  a_hold_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_hold_o |-> 32'(hold_cycles_q) <= NumIds)
+  else $error("RREADY held past %0d cycles", NumIds + 1);
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> alloc_ready_o)

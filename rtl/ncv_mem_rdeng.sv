@@ -67,9 +67,12 @@ module ncv_mem_rdeng
   // --------------------------------------------------------------------------
 
   // Every R beat is registered before the ID lookup, as the B channel is.
-  // The register is emptied in every cycle, so RREADY is a flop that rises
-  // one cycle after reset and then stays high without a skid slot.
+  // The register is emptied in every cycle, so it needs no skid slot. RREADY
+  // rises one cycle after reset and falls only while the ID pool holds the
+  // channel for an expiry report. The hold is formed from the pool's
+  // registers, so RREADY stays a short path from flops.
   logic                r_ready_q;
+  logic                r_hold;
   logic                r_valid_q;
   logic [     IdW-1:0] r_id_q;
   logic [AxiDataW-1:0] r_data_q;
@@ -90,12 +93,12 @@ module ncv_mem_rdeng
     if (!axi_rst_ni) begin
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= r_valid_i && r_ready_q;
+      r_valid_q <= r_valid_i && r_ready_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_i && r_ready_q) begin
+    if (r_valid_i && r_ready_o) begin
       r_id_q   <= r_id_i;
       r_data_q <= r_data_i;
       r_resp_q <= r_resp_i;
@@ -103,7 +106,7 @@ module ncv_mem_rdeng
     end
   end
 
-  assign r_ready_o = r_ready_q;
+  assign r_ready_o = r_ready_q && !r_hold;
 
   // The watchdog epoch reaches the read IDs one cycle late, in step with the
   // R beats, so a beat taken from the bus in the cycle its ID expires still
@@ -168,6 +171,7 @@ module ncv_mem_rdeng
       .expire_rob_id_o(expire_rob_id),
       .flush_i        (flush_i),
       .epoch_i        (epoch_q),
+      .r_hold_o       (r_hold),
       .quarantined_o  (quarantined_o),
       .idle_o         (idle_o)
   );
@@ -418,9 +422,9 @@ module ncv_mem_rdeng
   assert property (@(posedge clk_i) disable iff (!rst_ni) deliver_valid |-> pend_q[deliver_row])
   else $error("R beat for row %0d that has no read outstanding", deliver_row);
 
-  a_r_always_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> r_ready_o)
-  else $error("RREADY low outside reset");
+  a_r_ready_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && !r_ready_o |-> r_hold)
+  else $error("RREADY low outside reset without an expiry hold");
 
   a_r_entry_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q == $past(

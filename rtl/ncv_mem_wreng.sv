@@ -174,31 +174,34 @@ module ncv_mem_wreng
     end
   end
 
-  assign job_slot  = job_valid_q ? StSlots'(1) << job_q.slot : '0;
-  assign w_busy_o  = track_w_busy | job_slot;
+  assign job_slot = job_valid_q ? StSlots'(1) << job_q.slot : '0;
+  assign w_busy_o = track_w_busy | job_slot;
 
-  assign issue     = job_valid_q && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
-  assign b_ready_o = 1'b1;
-
+  assign issue    = job_valid_q && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
   // B response register
   // The pool and the tracking see B one cycle after the bus, which keeps the
   // response port off their update logic. It is reset with the bus, so a
   // response taken during a unit-only reset still frees its quarantined ID.
+  logic           b_hold;
+  logic           b_take;
   logic           b_valid_q;
   logic [IdW-1:0] b_id_q;
   logic [    1:0] b_resp_q;
   logic           ids_idle;
 
+  assign b_ready_o = !b_hold;
+  assign b_take    = b_valid_i && !b_hold;
+
   always_ff @(posedge clk_i or negedge axi_rst_ni) begin
     if (!axi_rst_ni) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= b_valid_i;
+      b_valid_q <= b_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_valid_i) begin
+    if (b_take) begin
       b_id_q   <= IdW'(b_id_i);
       b_resp_q <= b_resp_i;
     end
@@ -226,6 +229,7 @@ module ncv_mem_wreng
       .b_id_i       (b_id_q),
       .b_resp_i     (b_resp_q),
       .epoch_i      (epoch_i),
+      .b_hold_o     (b_hold),
       .b_err_o      (b_err),
       .late_o       (late),
       .unexpected_o (unexpected),
@@ -682,33 +686,35 @@ module ncv_mem_wreng
   logic       [NumLanes-1:0] ue1;
   ras_count_t                ce_count;
   ras_count_t                ue_count;
+  ras_event_t                buf_event;
+  ras_event_t                buf_event_q;
 
   always_comb begin
-    ce0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] & f_q.lanes : '0;
-    ue0               = (f_valid_q && f_q.need0 && f_q.count0) ? word_new_ue[0] & f_q.lanes : '0;
-    ce1               = (f_valid_q && f_q.need1) ? word_ce[1] : '0;
-    ue1               = (f_valid_q && f_q.need1) ? word_new_ue[1] : '0;
-    ce_count          = ras_count_t'($countones({ce1, ce0}));
-    ue_count          = ras_count_t'($countones({ue1, ue0}));
+    ce0             = (f_valid_q && f_q.need0 && f_q.count0) ? word_ce[0] & f_q.lanes : '0;
+    ue0             = (f_valid_q && f_q.need0 && f_q.count0) ? word_new_ue[0] & f_q.lanes : '0;
+    ce1             = (f_valid_q && f_q.need1) ? word_ce[1] : '0;
+    ue1             = (f_valid_q && f_q.need1) ? word_new_ue[1] : '0;
+    ce_count        = ras_count_t'($countones({ce1, ce0}));
+    ue_count        = ras_count_t'($countones({ue1, ue0}));
 
     // Uncorrectable words are logged, corrected ones go in the second class
-    buf_event_o       = '0;
-    buf_event_o.valid = ue_count != '0 || ce_count != '0;
-    buf_event_o.cls   = ue_count != '0 ? RasStbUe : RasStbCe;
-    buf_event_o.count = ue_count != '0 ? ue_count : ce_count;
+    buf_event       = '0;
+    buf_event.valid = ue_count != '0 || ce_count != '0;
+    buf_event.cls   = ue_count != '0 ? RasStbUe : RasStbCe;
+    buf_event.count = ue_count != '0 ? ue_count : ce_count;
     if (ue_count != '0) begin
-      buf_event_o.second_cls   = RasStbCe;
-      buf_event_o.second_count = ce_count;
+      buf_event.second_cls   = RasStbCe;
+      buf_event.second_count = ce_count;
     end
-    buf_event_o.loc = RasLocW'({f_q.pos, 2'd0});
+    buf_event.loc = RasLocW'({f_q.pos, 2'd0});
     for (int w = NumLanes - 1; w >= 0; w--) begin
       if ((ue_count != '0) ? ue1[w] : ce1[w]) begin
-        buf_event_o.loc = RasLocW'({f_q.pos + StBeatW'(1), 2'(w)});
+        buf_event.loc = RasLocW'({f_q.pos + StBeatW'(1), 2'(w)});
       end
     end
     for (int w = NumLanes - 1; w >= 0; w--) begin
       if ((ue_count != '0) ? ue0[w] : ce0[w]) begin
-        buf_event_o.loc = RasLocW'({f_q.pos, 2'(w)});
+        buf_event.loc = RasLocW'({f_q.pos, 2'(w)});
       end
     end
 
@@ -721,6 +727,18 @@ module ncv_mem_wreng
     bus_event_o.loc   = RasLocW'(event_id);
     bus_event_o.addr  = event_addr;
   end
+
+  // The buffer event leaves from a register, one cycle after its W beat is
+  // formed, because the check-bit decode and the counts fill the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_event_q <= '0;
+    end else begin
+      buf_event_q <= buf_event;
+    end
+  end
+
+  assign buf_event_o = buf_event_q;
 
   // ==========================================================================
   // Assertions
