@@ -1,18 +1,26 @@
 # ============================================================================
 # mutants.mk
-# Mutation run over the drawn table
+# Mutation run over the drawn tables
 # ============================================================================
 
 MUTANT_JOBS ?= 2
+MUTANT_ROWS ?=
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-draw-areas mutants-head
 
 mutants:
-	python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
+	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS))
 
-# Appends rows from the committed tree until the table holds 30 again
-mutants-draw:
+mutants-head:
 	rm -rf $(BUILD)/mutants/head
 	mkdir -p $(BUILD)/mutants/head
 	git archive HEAD rtl | tar -x -C $(BUILD)/mutants/head
+
+# Appends rows from the committed tree until the table holds 30 again
+mutants-draw: mutants-head
 	python3 dv/mutants/draw.py --source $(BUILD)/mutants/head
+
+# Appends rows to targeted.tsv until every area holds its quota again
+mutants-draw-areas: mutants-head
+	python3 dv/mutants/draw.py --source $(BUILD)/mutants/head --areas

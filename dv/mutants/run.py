@@ -188,7 +188,7 @@ def main():
     build_root = os.path.abspath(options.build)
     os.makedirs(build_root, exist_ok=True)
 
-    rows = read_tsv(os.path.join(HERE, "table.tsv"), 9)
+    rows = read_tsv(os.path.join(HERE, "table.tsv"), 9) + read_tsv(os.path.join(HERE, "targeted.tsv"), 9)
     waived = {row[0]: row[1] for row in read_tsv(os.path.join(HERE, "waivers.tsv"), 2)}
     if len(waived) > 2:
         raise SystemExit("at most two mutants may be waived")
