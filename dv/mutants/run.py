@@ -171,6 +171,17 @@ def run_test(test, copy, build, limit):
     return "fail", evidence(text), seconds
 
 
+def rebuilt(build, mutated):
+    """True if a test binary in the build folder is newer than the mutated file."""
+    changed = os.path.getmtime(mutated)
+    for folder, _, names in os.walk(build):
+        for name in names:
+            path = os.path.join(folder, name)
+            if os.access(path, os.X_OK) and not os.path.islink(path) and os.path.getmtime(path) > changed:
+                return True
+    return False
+
+
 # ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
@@ -223,10 +234,19 @@ def main():
         make_copy(copy)
         if not apply(copy, file_path, int(number), old, new):
             return "not run", "line gone", 0.0
-        outcome, detail, seconds = run_test(test, copy, os.path.join(copy, "build"), options.limit)
+        # A unit test starts from the unmutated build. The copy keeps the
+        # times of the tree's files, so make rebuilds only the benches that
+        # read the mutated file.
+        build = os.path.join(copy, "build")
+        if not test.startswith("top/"):
+            shutil.copytree(os.path.join(build_root, "base-build", test.replace("/", "-")), build,
+                            symlinks=True)
+        outcome, detail, seconds = run_test(test, copy, build, options.limit)
         if outcome == "fail":
             shutil.rmtree(os.path.join(copy, "build"), ignore_errors=True)
             return "killed", detail, seconds
+        if outcome == "pass" and not rebuilt(build, os.path.join(copy, file_path)):
+            return "not run", "no bench was rebuilt from the mutated file", seconds
         if outcome == "pass":
             return "survived", waived.get(ident, ""), seconds
         return "not run", f"{outcome}: {detail}", seconds
