@@ -1220,6 +1220,36 @@ module ncv_mem_tb;
     wait_idle();
   endtask
 
+  // A load goes ahead of older uncommitted stores that write none of its
+  // blocks, among them one that ends in the block below the load and one
+  // that starts in the block above it
+  task automatic test_store_load_apart();
+    int st_below;
+    int st_above;
+    int ld;
+    st_below           = new_insn(1'b1, 3, 4, 64'h3200_0000, 1'b0, 0);
+    insns[st_below].vl = 32;
+    store_order.push_back(st_below);
+    issue(st_below);
+    st_above           = new_insn(1'b1, 3, 1, 64'h3200_0140, 1'b0, 0);
+    insns[st_above].vl = 8;
+    store_order.push_back(st_above);
+    issue(st_above);
+    ld           = new_insn(1'b0, 3, 1, 64'h3200_0100, 1'b0, 0);
+    insns[ld].vl = 8;
+    issue(ld);
+    // Neither store commits before the load completes
+    wait_status(ld);
+    check_load(ld);
+    commit_store_now(st_below);
+    commit_store_now(st_above);
+    insns[st_below].used = 1'b0;
+    insns[st_above].used = 1'b0;
+    insns[ld].used       = 1'b0;
+    wait_idle();
+    check_memory(64'h3200_0000, 64'h3200_0200);
+  endtask
+
   // A load waits for the last of nine older stores, the one it overlaps.
   // Each round moves the oldest store nine slots on, so within eight rounds
   // the overlapped store sits in a slot past the end of the ring while the
@@ -2386,6 +2416,123 @@ module ncv_mem_tb;
     check_written();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Load data errors
+  // --------------------------------------------------------------------------
+
+  // Load buffer rows sit in two banks of 32, row r in bank r % 2 at r / 2,
+  // each seven 46-bit macro columns wide. Data bit i of word w is bit
+  // 72 * w + i of the row.
+  `define NCV_LDB_COLUMN(bank, column) \
+      dut.u_rdeng.gen_bank[bank].u_ram.gen_bank[0].gen_column[column].gen_32x46.u_macro.mem
+
+  localparam int unsigned LdbRowBits = 7 * 46;
+
+  function automatic bit [LdbRowBits-1:0] ldb_row(int row);
+    if (row % 2 == 0) begin
+      return {`NCV_LDB_COLUMN(0, 6)[row/2], `NCV_LDB_COLUMN(0, 5)[row/2], `NCV_LDB_COLUMN(0, 4)[row/2],
+              `NCV_LDB_COLUMN(0, 3)[row/2], `NCV_LDB_COLUMN(0, 2)[row/2], `NCV_LDB_COLUMN(0, 1)[row/2],
+              `NCV_LDB_COLUMN(0, 0)[row/2]};
+    end
+    return {`NCV_LDB_COLUMN(1, 6)[row/2], `NCV_LDB_COLUMN(1, 5)[row/2], `NCV_LDB_COLUMN(1, 4)[row/2],
+            `NCV_LDB_COLUMN(1, 3)[row/2], `NCV_LDB_COLUMN(1, 2)[row/2], `NCV_LDB_COLUMN(1, 1)[row/2],
+            `NCV_LDB_COLUMN(1, 0)[row/2]};
+  endfunction
+
+  task automatic ldb_flip(int row, int index);
+    bit [LdbRowBits-1:0] value;
+    value        = ldb_row(row);
+    value[index] = !value[index];
+    if (row % 2 == 0) begin
+      {`NCV_LDB_COLUMN(0, 6)[row/2], `NCV_LDB_COLUMN(0, 5)[row/2], `NCV_LDB_COLUMN(0, 4)[row/2],
+       `NCV_LDB_COLUMN(0, 3)[row/2], `NCV_LDB_COLUMN(0, 2)[row/2], `NCV_LDB_COLUMN(0, 1)[row/2],
+       `NCV_LDB_COLUMN(0, 0)[row/2]} = value;
+    end else begin
+      {`NCV_LDB_COLUMN(1, 6)[row/2], `NCV_LDB_COLUMN(1, 5)[row/2], `NCV_LDB_COLUMN(1, 4)[row/2],
+       `NCV_LDB_COLUMN(1, 3)[row/2], `NCV_LDB_COLUMN(1, 2)[row/2], `NCV_LDB_COLUMN(1, 1)[row/2],
+       `NCV_LDB_COLUMN(1, 0)[row/2]} = value;
+    end
+  endtask
+
+  // Location of the last corrected load buffer error logged as first class
+  int ldb_ce_loc;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumRasMemPorts; p++) begin
+      if (rst_n && ras_event[p].valid && ras_event[p].cls == RasLdbCe) begin
+        ldb_ce_loc = int'(ras_event[p].loc);
+      end
+    end
+  end
+
+  // A single-bit flip in a load buffer row that waits for the read-out.
+  // VRF writes are held off, so the load stops a few beats in with its
+  // later rows filled. The unit-stride load starts 8 bytes into a block,
+  // so the flipped row is first read as the upper row of the beat before
+  // its own. The strided load (8-bit elements, stride 2) reads each word
+  // for four elements. The error is corrected and counted once, and the
+  // unit-stride one is logged at its row and word.
+  task automatic test_load_buffer_error(bit strided);
+    localparam longint unsigned Base = 64'h7e00_0000;
+    int                   id;
+    int                   word_index;
+    int                   hits;
+    int                   found_row;
+    int unsigned          count_before;
+    longint unsigned      block;
+    bit              [63:0] word;
+
+    for (longint unsigned a = Base; a < Base + 2048; a++) begin
+      mem[a]     = 8'($urandom);
+      ref_mem[a] = mem[a];
+    end
+
+    wr_ready_pct = 0;
+    id           = new_insn(1'b0, strided ? 0 : $urandom_range(3), 8, strided ? Base : Base + 8, 1'b0, 0);
+    insns[id].vl = 8 * 64 / (1 << insns[id].eew);
+    if (strided) begin
+      insns[id].strided = 1'b1;
+      insns[id].stride  = 2;
+      block             = (Base >> 5) + 21;
+    end else begin
+      block = (Base >> 5) + 10;
+    end
+    word_index = $urandom_range(3);
+    for (int b = 0; b < 8; b++) word[8*b+:8] = mem[32*block+longint'(8*word_index)+longint'(b)];
+
+    if (strided) issue_strided(id);
+    else issue(id);
+
+    // The row is flipped once its block is in the buffer
+    hits = 0;
+    for (int t = 0; t < 2000 && hits == 0; t++) begin
+      @(posedge clk);
+      for (int row = 0; row < int'(LdRows); row++) begin
+        if (ldb_row(row)[72*word_index+:64] == word) begin
+          hits++;
+          found_row = row;
+        end
+      end
+    end
+    if (hits != 1) fail($sformatf("load data word found %0d times in the buffer", hits));
+
+    count_before = ras_count[RasLdbCe];
+    @(negedge clk);
+    ldb_flip(found_row, 72 * word_index + $urandom_range(63));
+    wr_ready_pct = 80;
+    wait_status(id);
+    check_load(id);
+    insns[id].used = 1'b0;
+    ras_expect[RasLdbCe]++;
+    if (ras_count[RasLdbCe] != count_before + 1) begin
+      fail($sformatf("corrected load buffer error counted %0d times", ras_count[RasLdbCe] - count_before));
+    end
+    if (!strided && ldb_ce_loc != found_row * 4 + word_index) begin
+      fail($sformatf("corrected load buffer error logged at %0h, expected row %0d word %0d",
+                     ldb_ce_loc, found_row, word_index));
+    end
+  endtask
+
   initial begin
     automatic int unsigned cycles;
     rst_n        = 1'b0;
@@ -2432,6 +2579,8 @@ module ncv_mem_tb;
     $display("RESULT store_load_order errors=%0d", errors);
     test_store_load_order_wrap();
     $display("RESULT store_load_order_wrap errors=%0d", errors);
+    test_store_load_apart();
+    $display("RESULT store_load_apart errors=%0d", errors);
     test_flush();
     $display("RESULT flush errors=%0d", errors);
     test_lost_b();
@@ -2449,6 +2598,9 @@ module ncv_mem_tb;
     $display("RESULT store_buffer_error errors=%0d", errors);
     test_store_poison();
     $display("RESULT store_poison errors=%0d", errors);
+    test_load_buffer_error(1'b0);
+    test_load_buffer_error(1'b1);
+    $display("RESULT load_buffer_error errors=%0d", errors);
 
     test_strided_loads(150, 1'b0);
     $display("RESULT strided_loads_unmasked errors=%0d", errors);
