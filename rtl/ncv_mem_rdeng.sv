@@ -234,7 +234,31 @@ module ncv_mem_rdeng
   assign r_error = r_resp_q == AxiRespSlverr || r_resp_q == AxiRespDecerr;
 
   // A read that expires marks its remaining rows filled in error, so the
-  // read-out faults its lowest active element as a load access fault.
+  // read-out faults its lowest active element as a load access fault. The
+  // expiry is registered first, because the pick of the lowest live expiry
+  // waits for the flush compare. The ID is quarantined by then and delivers
+  // nothing more, and its rows stay pending, so the later marking is safe.
+  logic              expire_valid_q;
+  logic [   IdW-1:0] expire_id_q;
+  logic [LdRowW-1:0] expire_row_q;
+  logic [       1:0] expire_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expire_valid_q <= 1'b0;
+    end else begin
+      expire_valid_q <= expire_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (expire_valid) begin
+      expire_id_q  <= expire_id;
+      expire_row_q <= expire_row;
+      expire_len_q <= id_len_q[expire_id];
+    end
+  end
+
   always_comb begin
     pend_d = pend_q;
     fill_d = fill_q;
@@ -258,12 +282,12 @@ module ncv_mem_rdeng
       end
     end
 
-    if (expire_valid) begin
+    if (expire_valid_q) begin
       for (int unsigned i = 0; i < 4; i++) begin
-        if (2'(i) <= id_len_q[expire_id] && pend_q[expire_row+LdRowW'(i)]) begin
-          pend_d[expire_row+LdRowW'(i)] = 1'b0;
-          fill_d[expire_row+LdRowW'(i)] = 1'b1;
-          err_d[expire_row+LdRowW'(i)]  = 1'b1;
+        if (2'(i) <= expire_len_q && pend_q[expire_row_q+LdRowW'(i)]) begin
+          pend_d[expire_row_q+LdRowW'(i)] = 1'b0;
+          fill_d[expire_row_q+LdRowW'(i)] = 1'b1;
+          err_d[expire_row_q+LdRowW'(i)]  = 1'b1;
         end
       end
     end
@@ -386,11 +410,11 @@ module ncv_mem_rdeng
 
   always_comb begin
     event_o       = '0;
-    event_o.valid = expire_valid || rsp_event;
+    event_o.valid = expire_valid_q || rsp_event;
     event_o.count = ras_count_t'(1);
-    if (expire_valid) begin
+    if (expire_valid_q) begin
       event_o.cls          = RasRdTimeout;
-      event_o.loc          = RasLocW'(expire_id);
+      event_o.loc          = RasLocW'(expire_id_q);
       event_o.second_cls   = rsp_cls;
       event_o.second_count = ras_count_t'(rsp_event);
     end else begin
@@ -435,6 +459,12 @@ module ncv_mem_rdeng
   a_r_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> 32'(r_id_q) < NumReadIds)
   else $error("RID %0d out of range", r_id_q);
+
+  a_expire_no_deliver :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      expire_valid_q |-> !(deliver_valid
+                           && LdRowW'(deliver_row - expire_row_q) <= LdRowW'(expire_len_q)))
+  else $error("R beat delivered into a row of an expired read");
 
   a_request_rows_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
