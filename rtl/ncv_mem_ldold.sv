@@ -125,8 +125,13 @@ module ncv_mem_ldold
   // Reader position, relative to the table head. A load without an old
   // destination can leave the table before the reader has stepped over it.
   rel_t rel_step;
+  logic reader_flush;
 
-  assign rel_step = rel_t'(head_pop_i && old_rel_q != '0);
+  // Flushes hit a suffix in program order, so the reader's load is flushed
+  // exactly when its own ROB ID is hit. An idle reader past the last load
+  // follows every flush. This keeps the flush search off the reader state.
+  assign rel_step     = rel_t'(head_pop_i && old_rel_q != '0);
+  assign reader_flush = load_flush_i && (old_rel_q == count_i || flush_hits(flush_i, rob_id_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,7 +140,7 @@ module ncv_mem_ldold
       old_ek_q    <= '0;
       old_field_q <= '0;
     end else begin
-      if (load_flush_i && old_rel_q >= flush_rel_i) begin
+      if (reader_flush) begin
         old_rel_q   <= flush_rel_i - rel_t'(head_pop_i);
         old_k_q     <= '0;
         old_ek_q    <= '0;
@@ -243,6 +248,11 @@ module ncv_mem_ldold
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_valid_o |-> (rd_req_o.beat ? stored1_i[rd_req_o.preg] : stored0_i[rd_req_o.preg]))
   else $error("old destination beat read before it was written");
+
+  a_reader_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reader_flush == (load_flush_i && old_rel_q >= flush_rel_i))
+  else $error("old destination reader misses a flush");
 
   a_pop_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> ready_o)

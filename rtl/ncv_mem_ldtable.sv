@@ -449,6 +449,8 @@ module ncv_mem_ldtable
     end
   end
 
+  // The head flush compares the head record directly, because the flush
+  // search reaches the read-out and the gather walk too late.
   assign count_o       = count_q;
   assign head_o        = head_info_q;
   assign head_mask_o   = head_mask_q;
@@ -457,7 +459,7 @@ module ncv_mem_ldtable
   assign old_info_o    = old_info;
   assign flush_rel_o   = flush_rel;
   assign load_flush_o  = load_flush;
-  assign head_flush_o  = load_flush && flush_rel == '0;
+  assign head_flush_o  = count_q != '0 && flush_hits(flush_i, head_info_q.rob_id);
   assign alloc_total_o = alloc_total_q;
   assign flush_total_o = flush_total;
 
@@ -487,6 +489,16 @@ module ncv_mem_ldtable
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_i |-> count_q != '0 && req_i.rob_id == info_q[cur_slot].rob_id)
   else $error("load request without its header");
+
+  a_head_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_flush_o == (load_flush && flush_rel == '0))
+  else $error("head flush differs from the flush search");
+
+  a_head_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q != '0 |-> head_info_q == info_q[head_q])
+  else $error("head record differs from the head entry");
 
   a_no_alloc_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_flush |-> !alloc_valid_i)

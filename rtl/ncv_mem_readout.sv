@@ -371,11 +371,17 @@ module ncv_mem_readout
     end
   end
 
+  // The rewound taken count comes last in the sum, because it waits for
+  // the flush search
+  logic [RowCntW-1:0] free_kept;
+
+  assign free_kept = RowCntW'(LdRows) + free_total_q + go_step;
+
   always_comb begin
     if (head_flush) begin
       rows_free_base = RowCntW'(LdRows);
     end else if (load_flush) begin
-      rows_free_base = RowCntW'(LdRows) - flush_total + free_total_q + go_step;
+      rows_free_base = free_kept - flush_total;
     end else begin
       rows_free_base = rows_free_q - (alloc_valid_i ? RowCntW'(alloc_count_i) : '0) + go_step;
     end
