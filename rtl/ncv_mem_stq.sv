@@ -853,6 +853,44 @@ module ncv_mem_stq
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_flush |-> flush_rel < hdr_n_q)
   else $error("flush reached no store header");
 
+  a_first_beat_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_store && beat_i.beat == '0 |-> info_q[data_slot].rob_id == beat_i.rob_id)
+  else $error("first data beat of a store other than the next header");
+
+  // Entries and beats of the stores in the table
+  // The address queue holds, from aq_head_q on, the entries not yet read of
+  // the stores from the drain slot to the newest header, and the data buffer
+  // holds, from data_head_q on, the beats of the stores from the free slot to
+  // the newest with data. Each store starts where the one before it ends. A
+  // flush rewinds both ends to the oldest flushed store, so these hold at
+  // every flush as long as they hold before it.
+  slot_t drain_at;
+  slot_t free_at;
+  slot_t hdr_last;
+  slot_t data_last;
+
+  assign drain_at  = slot_at(drain_n_q);
+  assign free_at   = slot_at(free_n_q);
+  assign hdr_last  = slot_at(hdr_n_q - slot_cnt_t'(1));
+  assign data_last = slot_at(data_n_q - slot_cnt_t'(1));
+
+  a_aq_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (drain_n_q < hdr_n_q)
+      ? (aq_head_q == aq_start_q[drain_at] + drain_idx_q
+         && aq_tail == aq_start_q[hdr_last] + aq_count_q[hdr_last])
+      : aq_used_q == '0)
+  else $error("address queue ends differ from the drain slot and the newest header");
+
+  a_data_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_n_q < data_n_q)
+      ? (data_head_q == data_base_q[free_at]
+         && data_tail == data_base_q[data_last] + data_cnt_t'(data_cnt_q[data_last]))
+      : data_used_q == '0)
+  else $error("data buffer ends differ from the free slot and the newest store with data");
+
   for (genvar s = 0; s < StSlots; s++) begin : g_rel_check
     a_slot_rel :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -860,6 +898,18 @@ module ncv_mem_stq
         slot_rel[s]
     ) == slot_t'(s))
     else $error("slot distance to the head out of the ring");
+
+    a_aq_contiguous :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_rel[s] >= drain_n_q && slot_rel[s] + slot_cnt_t'(1) < hdr_n_q |->
+        aq_start_q[slot_t'(s+1)] == aq_start_q[s] + aq_count_q[s])
+    else $error("address queue entries of slot %0d and the next store not adjacent", s);
+
+    a_data_contiguous :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_rel[s] >= free_n_q && slot_rel[s] + slot_cnt_t'(1) < data_n_q |->
+        data_base_q[slot_t'(s+1)] == data_base_q[s] + data_cnt_t'(data_cnt_q[s]))
+    else $error("data beats of slot %0d and the next store not adjacent", s);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
