@@ -201,7 +201,7 @@ Completion Model::execute(const Request &request, Memory &memory) {
   switch (d.kind) {
     case Kind::IntArith: exec_int(d, c); break;
     case Kind::FpArith: exec_fp(d, c); break;
-    case Kind::Load: exec_load(d, c, memory, fault_element, fault_cause); break;
+    case Kind::Load: exec_load(d, c, memory, fault_element, fault_cause, fault_data); break;
     case Kind::Store: exec_store(d, c, memory, fault_element, fault_cause, fault_data); break;
     default: break;
   }
@@ -988,10 +988,16 @@ static Access field_access(const Decoded &d, const Request &r, const MemoryShape
 }
 
 void Model::exec_load(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
-                      unsigned fault_cause) {
+                      unsigned fault_cause, bool fault_data) {
   MemoryShape shape = memory_shape(d, c.vl, c.sew);
   if (c.vstart >= shape.evl) return;
   auto active = [&](unsigned i) { return d.vm || c.src_mask(0, i); };
+
+  // An uncorrectable load buffer word has already arrived, so the load
+  // writes its whole destination and reports the error afterwards
+  bool     late_error   = fault_data && fault_element >= 0;
+  uint64_t late_element = late_error ? uint64_t(fault_element) : 0;
+  if (late_error) fault_element = -1;
 
   // Elements in order, each segment translated whole before it is loaded
   uint64_t                           fault_at = shape.evl;
@@ -1028,6 +1034,11 @@ void Model::exec_load(const Decoded &d, Context &c, Memory &memory, int64_t faul
   if (trimmed) {
     c.completion.vl_trimmed = true;
     c.completion.vl         = fault_at;
+  }
+  if (!cause && late_error && late_element >= c.vstart && late_element < shape.evl) {
+    c.completion.exception = true;
+    c.completion.cause     = fault_cause;
+    c.completion.vstart    = late_element;
   }
 
   // Elements at or past a fault keep their old value, tail included

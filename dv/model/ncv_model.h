@@ -194,8 +194,10 @@ class Model {
   int64_t  inject_fault_element = -1;
   unsigned inject_fault_cause   = 0;
 
-  // The injected fault stands for a poisoned store data word rather than an
-  // address, index or mask word, so an address fault at that element wins
+  // The injected fault stands for a poisoned data word rather than an
+  // address, index or mask word. A store then yields to an address fault at
+  // that element. A load has found the word uncorrectable in its load buffer,
+  // so it writes its whole destination before it traps at the element.
   bool inject_fault_data = false;
 
   // Accrued state, as the host would hold it
@@ -208,7 +210,7 @@ class Model {
   void exec_int(const Decoded &d, Context &c);
   void exec_fp(const Decoded &d, Context &c);
   void exec_load(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
-                 unsigned fault_cause);
+                 unsigned fault_cause, bool fault_data);
   void exec_store(const Decoded &d, Context &c, Memory &memory, int64_t fault_element,
                   unsigned fault_cause, bool fault_data);
 

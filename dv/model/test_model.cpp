@@ -666,6 +666,53 @@ void test_scatter_cases() {
     c = m.execute(r, mem);
     check(c.exception && c.cause == CAUSE_STORE_PAGE_FAULT, "injection lasts one instruction");
   }
+
+  // An uncorrectable load buffer word: the whole destination is written and
+  // the load traps at the element, also past element 0 of vle64ff.v
+  for (bool first_only : {false, true}) {
+    SparseMemory mem;
+    for (unsigned i = 0; i < 8; i++) mem.write(0x90000 + 8 * i, 8, register_value(0, i, 64));
+    Model m;
+    for (unsigned k = 0; k < kVlenb; k++) m.set_byte(8, k, 0xa8);
+    Request r = request(first_only ? load_ff(64, 8, 10) : load(64, 8, 10), 64, 0, 8);
+    r.rs1     = 0x90000;
+    m.inject_fault_element = 5;
+    m.inject_fault_cause   = CAUSE_HARDWARE_ERROR;
+    m.inject_fault_data    = true;
+    Completion  c          = m.execute(r, mem);
+    std::string name       = first_only ? "vle64ff.v" : "vle64.v";
+    check(c.exception && c.cause == CAUSE_HARDWARE_ERROR && c.vstart == 5 && !c.vl_trimmed,
+          name + " with an uncorrectable buffer word traps at element 5");
+    unsigned wrong = 0;
+    for (unsigned i = 0; i < 8; i++)
+      if (m.element(8, 64, i) != register_value(0, i, 64)) wrong++;
+    check_eq(wrong, 0, name + " with an uncorrectable buffer word, elements not loaded");
+  }
+
+  // The same element as an address-side fault keeps the elements from it,
+  // and a restart past the buffer word reports nothing
+  {
+    SparseMemory mem;
+    for (unsigned i = 0; i < 8; i++) mem.write(0x90000 + 8 * i, 8, register_value(0, i, 64));
+    Model m;
+    for (unsigned k = 0; k < kVlenb; k++) m.set_byte(8, k, 0xa8);
+    Request r = request(load(64, 8, 10), 64, 0, 8);
+    r.rs1     = 0x90000;
+    m.inject_fault_element = 5;
+    m.inject_fault_cause   = CAUSE_HARDWARE_ERROR;
+    Completion c           = m.execute(r, mem);
+    check(c.exception && c.cause == CAUSE_HARDWARE_ERROR && c.vstart == 5,
+          "poisoned address word of vle64.v traps at element 5");
+    check_eq(m.element(8, 64, 4), register_value(0, 4, 64), "element below the poisoned address");
+    check_eq(m.element(8, 64, 5), 0xa8a8a8a8a8a8a8a8ull, "element at the poisoned address kept");
+    r.vstart               = 6;
+    m.inject_fault_element = 5;
+    m.inject_fault_cause   = CAUSE_HARDWARE_ERROR;
+    m.inject_fault_data    = true;
+    c                      = m.execute(r, mem);
+    check(!c.exception, "restart past an uncorrectable buffer word");
+    check_eq(m.element(8, 64, 7), register_value(0, 7, 64), "restart loads element 7");
+  }
 }
 
 // Address of field f of segment i for each addressing mode, the indexed
