@@ -817,6 +817,7 @@ bool Harness::commit_oldest() {
   if (poisoned != hw_error_at.end()) {
     model.inject_fault_element = int64_t(poisoned->second);
     model.inject_fault_cause   = ncv::CAUSE_HARDWARE_ERROR;
+    model.inject_fault_data    = hw_error_data.count(size_t(record.prog)) > 0;
   }
   ncv::Completion expected = model.execute(record.request, model_memory);
   bool hw_expected = record.prog >= 0 && hw_error_expected.count(size_t(record.prog));

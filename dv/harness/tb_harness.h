@@ -229,6 +229,11 @@ class Harness {
   // hw_err, keyed by program index
   std::map<size_t, uint64_t> hw_error_at;
 
+  // Entries of hw_error_at that stand for a poisoned data word rather than an
+  // address, index or mask word. A load then writes its whole destination
+  // before it traps, and a store yields to an address fault at the element.
+  std::set<size_t> hw_error_data;
+
   // Committed program instructions by access form
   std::map<std::string, unsigned> forms_executed;
 

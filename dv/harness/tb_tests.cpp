@@ -1213,9 +1213,7 @@ bool test_secded_double(Harness &h) {
                    "v16 pattern found in " + std::to_string(words.size()) + " lane words, expected 64");
   if (words.empty()) return false;
   WordLocation target = words[h.rng.below(words.size())];
-  unsigned     first  = unsigned(h.rng.below(VrfMacros::kWordBits));
-  unsigned     second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) %
-                    VrfMacros::kWordBits;
+  auto [first, second] = uncorrectable_pair(h.rng, VrfMacros::kWordBits);
   vrf.flip(target.preg, target.beat, target.lane, first);
   vrf.flip(target.preg, target.beat, target.lane, second);
   std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, target.preg,
@@ -1594,8 +1592,7 @@ bool poison_word(Harness &h, VrfMacros &vrf, uint64_t value) {
   h.checker.expect(words.size() == 1, h.cycle(),
                    "word " + hex(value) + " found " + std::to_string(words.size()) + " times");
   if (words.size() != 1) return false;
-  unsigned first  = unsigned(h.rng.below(VrfMacros::kWordBits));
-  unsigned second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) % VrfMacros::kWordBits;
+  auto [first, second] = uncorrectable_pair(h.rng, VrfMacros::kWordBits);
   vrf.flip(words[0].preg, words[0].beat, words[0].lane, first);
   vrf.flip(words[0].preg, words[0].beat, words[0].lane, second);
   std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, words[0].preg,
@@ -1686,6 +1683,7 @@ bool test_poison_store(Harness &h) {
   if (!poison_word(h, vrf, values[element])) return false;
   std::printf("poisoned data element %u\n", element);
   h.hw_error_at[h.program.size()] = element;
+  h.hw_error_data.insert(h.program.size());
   h.program.push_back({make(store(64, 16, 10), 64, 0, 8, false, false, kData + 0xd000)});
   dump_clean_groups(h, 16);
   h.run_until_done();

@@ -142,27 +142,16 @@ std::vector<Word> find_value(const VrfMacros &vrf, uint64_t value) {
   return found;
 }
 
-// Data bit pairs whose double error has the poison syndrome, so they read
-// as poison and are not counted. A double-bit flip avoids them.
-const std::set<std::pair<unsigned, unsigned>> kPoisonPairs = {
-    {0, 59}, {3, 60}, {9, 61}, {19, 62}, {34, 63}, {35, 58}, {50, 57}, {55, 56}};
-
 void flip_corrected(Harness &h, VrfMacros &vrf, const Word &target) {
   vrf.flip(target.preg, target.beat, target.lane, unsigned(h.rng.below(VrfMacros::kWordBits)));
 }
 
 void flip_uncorrectable(Harness &h, VrfMacros &vrf, const Word &target) {
-  for (;;) {
-    unsigned first  = unsigned(h.rng.below(VrfMacros::kWordBits));
-    unsigned second = unsigned(h.rng.below(VrfMacros::kWordBits));
-    if (first == second || kPoisonPairs.count({std::min(first, second), std::max(first, second)}))
-      continue;
-    vrf.flip(target.preg, target.beat, target.lane, first);
-    vrf.flip(target.preg, target.beat, target.lane, second);
-    std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, target.preg,
-                target.beat, target.lane);
-    return;
-  }
+  auto [first, second] = uncorrectable_pair(h.rng, VrfMacros::kWordBits);
+  vrf.flip(target.preg, target.beat, target.lane, first);
+  vrf.flip(target.preg, target.beat, target.lane, second);
+  std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, target.preg,
+              target.beat, target.lane);
 }
 
 // ----------------------------------------------------------------------------

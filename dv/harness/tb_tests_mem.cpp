@@ -946,8 +946,7 @@ bool poison_word(Harness &h, VrfMacros &vrf, uint64_t value) {
         }
   h.checker.expect(hits == 1, h.cycle(), "poison target found " + std::to_string(hits) + " times");
   if (hits != 1) return false;
-  unsigned first  = unsigned(h.rng.below(VrfMacros::kWordBits));
-  unsigned second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) % VrfMacros::kWordBits;
+  auto [first, second] = uncorrectable_pair(h.rng, VrfMacros::kWordBits);
   vrf.flip(preg, beat, lane, first);
   vrf.flip(preg, beat, lane, second);
   return true;
@@ -1003,13 +1002,16 @@ bool test_poison_store_forms(Harness &h) {
   std::printf("poisoned v8[%u] and v9[%u]\n", strided, field);
 
   h.hw_error_at[h.program.size()] = strided;
+  h.hw_error_data.insert(h.program.size());
   h.program.push_back({make(store(64, 8, 10, STRIDED, 11), 64, 0, 8, false, false, kData + 0x1000,
                             4096 + 24)});
   // The scatter stores v9, whose poisoned element is field
   h.hw_error_at[h.program.size()] = field;
+  h.hw_error_data.insert(h.program.size());
   h.program.push_back({make(store(64, 9, 10, INDEX_UNORD, 16), 64, 0, 8, false, false,
                             kData + 0x9000)});
   h.hw_error_at[h.program.size()] = std::min(strided, field);
+  h.hw_error_data.insert(h.program.size());
   h.program.push_back({make(store(64, 8, 10, UNIT, 0, true, 2), 64, 0, 8, false, false,
                             kData + 0xa000 + 8 * h.rng.below(4))});
   h.run_until_done();

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -314,23 +315,11 @@ void run_watched(Harness &h, FlipWatch &watch, HoldBack *hold) {
   h.on_sample = nullptr;
 }
 
-// Data bit pairs whose double error has the poison syndrome
-constexpr unsigned kPoisonPairs[8][2] = {{0, 59},  {3, 60},  {9, 61},  {19, 62},
-                                         {34, 63}, {35, 58}, {50, 57}, {55, 56}};
-
 std::vector<unsigned> corrected_bits(Rng &rng) { return {unsigned(rng.below(64))}; }
 
 std::vector<unsigned> uncorrectable_bits(Rng &rng) {
-  for (;;) {
-    unsigned first  = unsigned(rng.below(64));
-    unsigned second = unsigned(rng.below(64));
-    if (first == second) continue;
-    bool poison = false;
-    for (const auto &pair : kPoisonPairs)
-      if ((pair[0] == first && pair[1] == second) || (pair[0] == second && pair[1] == first))
-        poison = true;
-    if (!poison) return {first, second};
-  }
+  auto [first, second] = uncorrectable_pair(rng, 64);
+  return {first, second};
 }
 
 FlipTarget word_target(uint64_t value, std::vector<unsigned> bits, const std::string &name) {
@@ -412,16 +401,84 @@ void check_ras(Harness &h, const RasExpect &expected, const std::string &what) {
 // Load buffer
 // ----------------------------------------------------------------------------
 
+// The load of v8 found the buffer word of element uncorrectable. It is
+// marked as such for the model, and the whole-register store of v8 that
+// follows must trap at the first byte of the poisoned word.
+size_t expect_poisoned_v8(Harness &h, Bench &bench, size_t load_index, unsigned element) {
+  h.hw_error_at[load_index] = element;
+  h.hw_error_data.insert(load_index);
+  size_t dump_index          = h.program.size();
+  h.hw_error_at[dump_index] = 8 * element;
+  h.hw_error_data.insert(dump_index);
+  std::printf("expected: cause 19 at element %u with v8 loaded whole and that word poisoned, so"
+              " the store of v8 completes with cause 19 at byte %u\n",
+              element, 8 * element);
+  bench.dump(8, 1);
+  return dump_index;
+}
+
+// v8 is the physical register that holds every loaded element but the
+// poisoned one, each once in the register file and with valid check bits.
+// Its remaining word must carry the poison pattern.
+void expect_loaded_v8(Harness &h, const Bench &bench, const VrfMacros &vrf, uint64_t base,
+                      unsigned element) {
+  std::set<unsigned>                      pregs;
+  std::set<std::pair<unsigned, unsigned>> slots;
+  for (unsigned e = 0; e < 8; e++) {
+    if (e == element) continue;
+    uint64_t value = bench.data_word(base + 8 * e);
+    unsigned found = 0;
+    for (unsigned preg = 0; preg < VrfMacros::kPregs; preg++)
+      for (unsigned beat = 0; beat < VrfMacros::kBeats; beat++)
+        for (unsigned lane = 0; lane < VrfMacros::kLanes; lane++) {
+          VrfMacros::Word word = vrf.read(preg, beat, lane);
+          if (word.data != value) continue;
+          found++;
+          pregs.insert(preg);
+          slots.insert({beat, lane});
+          h.checker.expect(word.check == secded_check(value), h.cycle(),
+                           "v8 element " + std::to_string(e) + " in preg " +
+                               std::to_string(preg) + " has check bits " + hex(word.check) +
+                               ", expected " + hex(secded_check(value)));
+        }
+    h.checker.expect(found == 1, h.cycle(),
+                     "v8 element " + std::to_string(e) + " " + hex(value) + " found " +
+                         std::to_string(found) + " times in the register file, expected once");
+  }
+  h.checker.expect(pregs.size() == 1 && slots.size() == 7, h.cycle(),
+                   "v8 elements found in " + std::to_string(pregs.size()) + " registers and " +
+                       std::to_string(slots.size()) + " lane words, expected 1 and 7");
+  if (pregs.size() != 1 || slots.size() != 7) return;
+  for (unsigned beat = 0; beat < VrfMacros::kBeats; beat++)
+    for (unsigned lane = 0; lane < VrfMacros::kLanes; lane++) {
+      if (slots.count({beat, lane})) continue;
+      VrfMacros::Word word     = vrf.read(*pregs.begin(), beat, lane);
+      unsigned        syndrome = word.check ^ secded_check(word.data);
+      h.checker.expect(syndrome == kPoisonSyndrome, h.cycle(),
+                       "v8 element " + std::to_string(element) + " in preg " +
+                           std::to_string(*pregs.begin()) + " beat " + std::to_string(beat) +
+                           " lane " + std::to_string(lane) + " has syndrome " + hex(syndrome) +
+                           ", expected the poison pattern");
+    }
+}
+
 // vle64.v v8 waits behind a held-back vle64.v v24 while one word of it is
 // flipped in the load buffer. A single-bit error is corrected and counted as
-// LDB_CE. A double-bit error is counted as LDB_UE and traps the load with
-// cause 19 at the element, and from that element on v8 keeps its old value,
-// as for any load that traps. With first set the load is vle64ff.v and the
-// error lies past element 0, where it must trap as well rather than trim.
+// LDB_CE. A double-bit error is counted as LDB_UE, the load writes v8 whole
+// with that word poisoned and traps with cause 19 at the element. With first
+// set the load is vle64ff.v and the error lies past element 0, where it must
+// trap as well rather than trim.
 bool load_flip(Harness &h, bool uncorrectable, bool first) {
   Bench        bench(h);
   BufferMacros buffer;
-  if (!bench.open(buffer, kLoadBuffer) || !bench.start()) return false;
+  VrfMacros    vrf;
+  if (!bench.open(buffer, kLoadBuffer)) return false;
+  std::string error = vrf.open();
+  if (!error.empty()) {
+    h.checker.fail(0, error);
+    return false;
+  }
+  if (!bench.start()) return false;
   unsigned    cls     = uncorrectable ? NCV_RAS_CLASS_LDB_UE : NCV_RAS_CLASS_LDB_CE;
   uint64_t    base    = kData + 0x2000;
   unsigned    element = first ? unsigned(h.rng.range(1, 7)) : unsigned(h.rng.below(8));
@@ -438,18 +495,19 @@ bool load_flip(Harness &h, bool uncorrectable, bool first) {
   size_t   index = h.program.size();
   uint32_t insn  = first ? load_ff(64, 8, 10) : load(64, 8, 10);
   h.program.push_back({make(insn, 64, 0, 8, false, false, base)});
-  if (uncorrectable) {
-    h.hw_error_at[index] = element;
-    std::printf(
-        "expected: cause 19 at element %u, v8 keeps its old value and no poison from there on,"
-        " so its store below completes without a trap\n",
-        element);
-  }
-  bench.dump(8, 1);
+  size_t dump_index = 0;
+  if (uncorrectable)
+    dump_index = expect_poisoned_v8(h, bench, index, element);
+  else
+    bench.dump(8, 1);
   bench.dump(24, 1);
   run_watched(h, watch, &hold);
   if (!watch.check(h)) return false;
   bench.expect_trap(index, uncorrectable ? ncv::CAUSE_HARDWARE_ERROR : Bench::kNone, element, name);
+  if (uncorrectable) {
+    bench.expect_trap(dump_index, ncv::CAUSE_HARDWARE_ERROR, 8 * element, "vs1r.v v8");
+    expect_loaded_v8(h, bench, vrf, base, element);
+  }
   check_ras(h, {{{cls, 1}}, cls, buffer_location(watch.targets[0].row, element % 4), false}, name);
   h.final_checks();
   return !h.checker.failed();
@@ -516,7 +574,14 @@ bool test_stb_double(Harness &h) { return store_flip(h, true); }
 bool test_ldb_two_classes(Harness &h) {
   Bench        bench(h);
   BufferMacros loads;
-  if (!bench.open(loads, kLoadBuffer) || !bench.start()) return false;
+  VrfMacros    vrf;
+  if (!bench.open(loads, kLoadBuffer)) return false;
+  std::string error = vrf.open();
+  if (!error.empty()) {
+    h.checker.fail(0, error);
+    return false;
+  }
+  if (!bench.start()) return false;
   HoldBack  hold;
   uint64_t  base      = kData + 0x4000;
   unsigned  beat      = unsigned(h.rng.below(2));
@@ -533,12 +598,7 @@ bool test_ldb_two_classes(Harness &h) {
   h.program.push_back({make(load(64, 24, 10), 64, 0, 8, false, false, kData + 0x1000)});
   size_t load_index = h.program.size();
   h.program.push_back({make(load(64, 8, 10), 64, 0, 8, false, false, base)});
-  h.hw_error_at[load_index] = element;
-  std::printf(
-      "expected: cause 19 at element %u, v8 keeps its old value and no poison from there on,"
-      " so its store below completes without a trap\n",
-      element);
-  bench.dump(8, 1);
+  size_t dump_index = expect_poisoned_v8(h, bench, load_index, element);
   bench.dump(24, 1);
   run_watched(h, watch, &hold);
   if (!watch.check(h)) return false;
@@ -547,6 +607,8 @@ bool test_ldb_two_classes(Harness &h) {
                        std::to_string(watch.targets[0].row) + " and " +
                        std::to_string(watch.targets[1].row));
   bench.expect_trap(load_index, ncv::CAUSE_HARDWARE_ERROR, element, "vle64.v");
+  bench.expect_trap(dump_index, ncv::CAUSE_HARDWARE_ERROR, 8 * element, "vs1r.v v8");
+  expect_loaded_v8(h, bench, vrf, base, element);
   check_ras(h,
             {{{NCV_RAS_CLASS_LDB_CE, 1}, {NCV_RAS_CLASS_LDB_UE, 1}},
              NCV_RAS_CLASS_LDB_UE,

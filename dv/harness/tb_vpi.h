@@ -8,8 +8,10 @@
 #include <algorithm>
 #include <cstdint>
 #include <string>
+#include <utility>
 #include <vector>
 
+#include "tb_env.h"
 #include "verilated_vpi.h"
 
 namespace tb {
@@ -50,6 +52,56 @@ inline void vpi_write(vpiHandle h, const std::vector<uint64_t> &words, unsigned 
   value.format       = vpiVectorVal;
   value.value.vector = vector.data();
   vpi_put_value(h, &value, nullptr, vpiNoDelay);
+}
+
+// ----------------------------------------------------------------------------
+// SECDED code and double-bit flips
+// ----------------------------------------------------------------------------
+
+// Column of bit 0 to 71 of a stored word, rebuilt from the construction rule
+// of the code: the weight-3 bytes in ascending order for data bits 0 to 55,
+// the eight left rotations of 0x1f for data bits 56 to 63, then 1 << k for
+// check bit k
+inline uint8_t secded_column(unsigned bit) {
+  if (bit >= 64) return uint8_t(1u << (bit - 64));
+  if (bit >= 56) {
+    unsigned rotate = bit - 56;
+    return uint8_t(((0x1fu << rotate) | (0x1fu >> (8 - rotate))) & 0xff);
+  }
+  unsigned index = 0;
+  for (unsigned value = 0; value < 256; value++) {
+    if (__builtin_popcount(value) != 3) continue;
+    if (index++ == bit) return uint8_t(value);
+  }
+  return 0;
+}
+
+inline uint8_t secded_check(uint64_t data) {
+  uint8_t check = 0;
+  for (unsigned bit = 0; bit < 64; bit++)
+    if ((data >> bit) & 1) check ^= secded_column(bit);
+  return check;
+}
+
+// A poisoned word carries its check bits inverted
+constexpr uint8_t kPoisonSyndrome = 0xff;
+
+// A double error on two bits whose columns are complementary has the poison
+// syndrome, so it reads as poison and is not counted. These are the data bit
+// pairs (0, 59), (3, 60), (9, 61), (19, 62), (34, 63), (35, 58), (50, 57) and
+// (55, 56).
+inline bool poison_pair(unsigned first, unsigned second) {
+  return (secded_column(first) ^ secded_column(second)) == kPoisonSyndrome;
+}
+
+// Two distinct bits of the first width bits of a stored word, redrawn until
+// their flip is counted as uncorrectable
+inline std::pair<unsigned, unsigned> uncorrectable_pair(Rng &rng, unsigned width) {
+  for (;;) {
+    unsigned first  = unsigned(rng.below(width));
+    unsigned second = unsigned(rng.below(width));
+    if (first != second && !poison_pair(first, second)) return {first, second};
+  }
 }
 
 // ----------------------------------------------------------------------------
