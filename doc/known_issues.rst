@@ -21,22 +21,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``ldb_double``
-     - A double-bit error in a load buffer word of ``vle64.v`` traps the load
-       with cause 19 at the word's element, is counted and logged as
-       ``LDB_UE``, and the load writes its whole destination with the word
-       poisoned, so the whole-register store of the destination that follows
-       completes with cause 19. Section 4 of the interface specification now
-       gives such a load this rule. The test and the reference model still
-       expect the rule of a trapping load, under which every element from the
-       trapping one keeps its old value, and have not been brought to the
-       new rule.
-   * - ``ldb_double_first``
-     - As ``ldb_double`` for ``vle64ff.v`` with the error past element 0. The
-       load traps with cause 19 rather than trimming vl, as specified.
-   * - ``ldb_two_classes``
-     - As ``ldb_double``. The corrected and the uncorrectable lane of one
-       load beat are counted and logged as specified.
    * - ``random_spec_s200``
      - Stops at cycle 1844 in the assertion ``a_old_in_order`` of
        ``ncv_mem_readout`` (old destination beat of another load). By the
@@ -59,21 +43,6 @@ The following table lists the failing tests and the reason for each.
        ``ncv_mem_ldold`` (old destination beat read before it was written).
        A kill-all at cycle 1479 had discarded 22 instructions, ten of them
        loads. This was not traced.
-   * - ``random_fp_reduction_kill_all_s204``
-     - The check of shape and rounding-mode bins fails (119 of 122), and
-       every result check passes. A kill-all at cycle 2793 took a dispatch
-       in its own cycle, so the host continued after that instruction and
-       skipped the seven FP reductions that the kill had discarded. The
-       test does not allow for reductions skipped at a kill-all, and 14 of
-       the 80 swept seeds failed in this way.
-   * - ``poison_index_s245``
-     - The ``VRF_UE`` count stays 0, where the test expects at least one.
-       The test flipped data bits 0 and 59 of one index word, a pair that
-       has the poison syndrome and is not counted
-       (``doc/ras_registers.rst`` section 3). The gather and the scatter
-       fault with cause 19 as expected. The double flip of the poison
-       tests, like that of ``secded_double``, may draw any two of the 72
-       bits and does not skip the eight poison-syndrome pairs.
    * - ``random_spec_s22``
      - The load table of the memory read-out asserts ``a_hdr_room`` (load
        header pushed into a full table) at cycle 1786, 18 cycles after a
@@ -139,7 +108,7 @@ Of the 2,400 runs, 22 failed: 7 of ``random_spec``, 14 of
 ``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The other 27
 tests passed all 80 runs. The following table groups the failures by their
 first message. The smallest failing seed of each signature is kept in the
-suite (section 1).
+suite, and those that still fail are listed in section 1.
 
 .. list-table:: Repeated seed sweep, failure signatures
    :header-rows: 1
@@ -174,6 +143,17 @@ suite (section 1).
      - 1
      - 245
 
+The FP reduction failures were a fault of the host model of that commit. A
+kill-all took a dispatch in its own cycle, and the host continued after that
+instruction, so the reductions that the kill-all had discarded were never
+executed. The present host model offers the oldest discarded program
+instruction in the kill-all cycle, and all 14 seeds pass with it (run on
+commit 3c3bf2d), also the ten that take a dispatch in a kill-all cycle. The
+``poison_index`` failure was a fault of the test. Its double-bit flip drew
+data bits 0 and 59, a pair with the poison syndrome that is not counted
+(``doc/ras_registers.rst`` section 3). Every double-bit flip of the harness
+now skips the eight such pairs.
+
 The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
 240 of ``random_spec`` were run with it and, on the same RTL, with the
 previous host model, which never committed in the cycle of a resolve. 20
@@ -200,10 +180,10 @@ and the held load send its read. The loads of the held round now read the
 passed, with 1 to 48 reads in flight at each of their 300 resets.
 
 The model reports an address fault ahead of a poisoned store data word at
-the same element (``doc/interface.rst`` section 6), but the harness injects
-every poisoned word as an address-side fault. ``poison_store`` places no
-address fault on the poisoned element, so that precedence is checked in
-``model_selftest`` only.
+the same element (``doc/interface.rst`` section 6). The poison tests mark
+their store data words as such for the model, but ``poison_store`` and
+``poison_store_forms`` place no address fault on the poisoned element, so
+that precedence is checked in ``model_selftest`` only.
 
 Bits are flipped in the load and store buffers only in data bits, because
 the tests find a word in its row by content and the check bits cannot be

@@ -331,11 +331,13 @@ checks. Rows that differ only in the seed share a line.
        lane
    * - ``ldb_double``, ``ldb_double_first``
      - Double-bit flip in one load buffer word of ``vle64.v`` and of
-       ``vle64ff.v`` past element 0: cause 19 at the element, elements from
-       it on unchanged, one ``LDB_UE`` logged with row and lane
+       ``vle64ff.v`` past element 0: cause 19 at the element and no trim,
+       the destination written whole with that word poisoned, one
+       ``LDB_UE`` logged with row and lane
    * - ``ldb_two_classes``
      - A corrected and an uncorrectable word in one load beat: both classes
-       counted, ``LDB_UE`` logged at the uncorrectable lane, OVERFLOW set
+       counted, ``LDB_UE`` logged at the uncorrectable lane, OVERFLOW set,
+       the destination written as in ``ldb_double``
    * - ``stb_single``
      - Single-bit flip in one store buffer word of ``vse64.v``, corrected in
        memory, counted once as ``STB_CE`` and logged with its row and lane
@@ -485,15 +487,17 @@ one. A case counts as covered only when a passing test reaches it.
      - Covered
    * - Double-bit error in the load buffer
      - ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``
-     - Not covered. The tests reach the case and fail
-       (``doc/known_issues.rst`` section 1).
+     - Covered
    * - Strided access with rs2 = x0
      - ``stride_x0``
      - Covered, loads and stores
 
 In ``secded_double``, v0, v8 and v16 (LMUL 8) are filled with ``vmv.v.x``.
 The word holding the v16 pattern is located in the macros by its content, and
-two of its 72 bits are inverted. Then ``vmul.vv v24, v8, v0`` and ``vadd.vv
+two of its 72 bits are inverted. The two bits are never one of the eight
+pairs whose double error has the poison syndrome (``doc/ras_registers.rst``
+section 3), because such a word reads as poison and is not counted. The
+poison tests draw their flips in the same way. Then ``vmul.vv v24, v8, v0`` and ``vadd.vv
 v0, v24, v16`` are dispatched. The vadd must complete with a hardware error
 (cause 19) and vstart 0, ``VRF_UE`` must count exactly one event, and the log
 must hold class 1 and the flipped word's register, beat and lane. The vmul
@@ -511,6 +515,15 @@ it move the buffer ring, so the rows of both banks are used. The expected
 macro row r / 2) and the lane from the address of a load or the element of a
 store. Only data bits are flipped, and the pairs with the poison syndrome
 are never chosen.
+
+After an uncorrectable load buffer word, the load must trap with cause 19 at
+the word's element, and the whole-register store of its destination that
+follows must complete with cause 19 at the word's first byte. The test finds
+the destination in the register file as the physical register that holds the
+seven other loaded elements, each exactly once. Those seven words must carry
+valid check bits, and the remaining word must carry the poison pattern
+(check bits inverted). The check bits are computed from the construction rule
+of the code that the SECDED unit test also uses.
 
 5 Targets
 =========
