@@ -318,7 +318,11 @@ bool test_watchdog(Harness &h) {
   h.reset(8, true);
   bool slverr = false;
   for (unsigned k = 0; k < 4; k++) h.step();
-  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, 4, &slverr);
+  // An ID may expire one limit after its AR. The other reads take up to 60
+  // cycles and then share the R channel with up to 47 bursts of four beats,
+  // so the limit is 512 cycles, twice their worst case and well before the
+  // late release.
+  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, 32, &slverr);
   h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, 1u << NCV_RAS_CLASS_RD_TIMEOUT, &slverr);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
   h.run_until_done();
@@ -332,7 +336,10 @@ bool test_watchdog(Harness &h) {
   h.checker.expect(h.ras_irq(), h.cycle(), "no interrupt for an enabled read time-out");
 
   // The late response frees the quarantined ID and is counted as late
+  // The count is read a few cycles after the last beat, because the read
+  // engine may take some cycles to report the beat
   for (unsigned k = 0; k < 4000 && h.reads_outstanding(); k++) h.step();
+  for (unsigned k = 0; k < 8; k++) h.step();
   uint32_t late = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_LATE_RSP), &slverr);
   quarantined   = h.apb_read(NCV_RAS_QUARANTINED_OFFSET, &slverr);
   h.checker.expect(late >= 1, h.cycle(), "late response not counted");
