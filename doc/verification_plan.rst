@@ -183,7 +183,8 @@ checks. Rows that differ only in the seed share a line.
      - Ordered scatter with repeated addresses, written in element order
    * - ``watchdog``
      - Lost read response, time-out fault, quarantine, late response and
-       interrupt
+       interrupt, with a limit of 512 cycles, about twice the longest time
+       that the harness can take to answer the other reads
    * - ``kill_gather``
      - Kill while an indexed load has returned part of its data, then the
        same region read on the correct path
