@@ -21,43 +21,13 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``random_spec_s200``
-     - Stops at cycle 1844 in the assertion ``a_old_in_order`` of
-       ``ncv_mem_readout`` (old destination beat of another load). By the
-       host log 28 instructions were in flight, eight of them loads, and a
-       kill at cycle 1804 had discarded a wrong-path vle64.v and an indexed
-       store. This was not traced.
-   * - ``random_spec_s209``
-     - Stops at cycle 1821 in the assertion ``a_rows_in_ring`` of
-       ``ncv_mem_readout`` (load rows over-allocated), although by the host
-       log only one load (vle32ff.v) was in flight. A kill at cycle 1682
-       had discarded three loads. This was not traced.
-   * - ``random_spec_s217``
-     - Stops at cycle 948 in the assertion ``a_hdr_room`` of
-       ``ncv_mem_ldtable`` (load header pushed into a full table). The
-       table has one entry per ROB entry, and by the host log only five
-       loads were in flight. A trap commit at cycle 825 and kills at cycles
-       855, 917 and 938 had discarded ten loads. This was not traced.
-   * - ``random_spec_s255``
-     - Stops at cycle 1718 in the assertion ``a_old_read_written`` of
-       ``ncv_mem_ldold`` (old destination beat read before it was written).
-       A kill-all at cycle 1479 had discarded 22 instructions, ten of them
-       loads. This was not traced.
-   * - ``random_spec_s22``
-     - The load table of the memory read-out asserts ``a_hdr_room`` (load
-       header pushed into a full table) at cycle 1786, 18 cycles after a
-       kill. Not traced. The seed sweep below explains why the fault is
-       older than the present host model.
-   * - ``random_spec_s42``
-     - ``ncv_mem_readout`` asserts ``a_old_in_order`` (old destination beat
-       of another load) at cycle 2350. Not traced.
-   * - ``random_spec_s93``
-     - ``ncv_mem_readout`` asserts ``a_rows_in_ring`` (load rows
-       over-allocated) at cycle 3008. Not traced.
-   * - ``random_spec_s113``
-     - ``ncv_mem_ldgather`` asserts ``a_walk_rows_taken`` (strided walk
-       waits for a row after the last request of its load) at cycle 1536.
-       Not traced.
+   * - ``random_spec_s2``
+     - Stops at cycle 3751 in the assertion ``a_reader_flush`` of
+       ``ncv_mem_ldold`` (old destination reader misses a flush), one cycle
+       after a kill by tag that discarded a wrong-path ``vlseg8e64.v`` (vl
+       7, SEW 8, LMUL 1/8) and took a dispatch in the same cycle. A kill-all
+       at cycle 3701 had discarded every instruction in flight. This was not
+       traced.
 
 2 Features not yet verified
 ===========================
@@ -158,16 +128,17 @@ The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
 240 of ``random_spec`` were run with it and, on the same RTL, with the
 previous host model, which never committed in the cycle of a resolve. 20
 seeds fail with the present model and 23 with the previous one. Every
-failure but one is one of the four memory read-out assertions of the
-``random_spec`` rows in section 1, and each of the four occurs with both
-models. The remaining failure (seed 5 with the previous model) is the ROB
+failure but one is one of four memory read-out assertions (``a_hdr_room``,
+``a_rows_in_ring``, ``a_old_in_order`` and ``a_old_read_written``), and each
+of the four occurs with both models. The remaining failure (seed 5 with the previous model) is the ROB
 assertion that a write-back named an entry outside its window. A probe of
 the register file write ports showed the load write port writing p4 with
 ROB id 29 at cycle 1085, 30 cycles after that id (a ``vsm.v``, which
 writes no register) was committed. By then p4 belonged to a younger
 instruction, so the fault corrupts a register and is not confined to the
-ROB check. The four seeds in section 1 stay in the
-suite.
+ROB check. Seeds 22, 42, 93 and 113 of this run and seeds 200, 209, 217
+and 255 of the repeated sweep stay in the suite, and all eight pass on
+commit 7371147, whose RTL is that of main commit 8a1e5ef.
 
 The last seed of ``reset_traffic_stores`` with no read at its reset (seed
 68) stalled in the harness, not in the unit. The test holds a branch open
