@@ -28,6 +28,15 @@ The following table lists the failing tests and the reason for each.
        7, SEW 8, LMUL 1/8) and took a dispatch in the same cycle. A kill-all
        at cycle 3701 had discarded every instruction in flight. This was not
        traced.
+   * - ``random_spec_s17``
+     - Stops at cycle 1721 in the assertion ``a_rows_in_ring`` of
+       ``ncv_mem_readout`` (load rows over-allocated). A kill-all at cycle
+       1596 and kills by tag at cycles 1614, 1630 and 1689 came before it.
+       This was not traced.
+   * - ``random_spec_s47``
+     - Stops at cycle 1414 in the assertion ``a_hdr_room`` of
+       ``ncv_mem_ldtable`` (load header pushed into a full table), after
+       kills by tag at cycles 1389 and 1405. This was not traced.
 
 2 Features not yet verified
 ===========================
@@ -138,7 +147,10 @@ writes no register) was committed. By then p4 belonged to a younger
 instruction, so the fault corrupts a register and is not confined to the
 ROB check. Seeds 22, 42, 93 and 113 of this run and seeds 200, 209, 217
 and 255 of the repeated sweep stay in the suite, and all eight pass on
-commit 7371147, whose RTL is that of main commit 8a1e5ef.
+commit 7371147, whose RTL is that of main commit 8a1e5ef. On that commit
+seeds 1 to 60 were run once more, and three failed: seed 2 at
+``a_reader_flush``, seed 17 at ``a_rows_in_ring`` and seed 47 at
+``a_hdr_room`` (section 1).
 
 The last seed of ``reset_traffic_stores`` with no read at its reset (seed
 68) stalled in the harness, not in the unit. The test holds a branch open

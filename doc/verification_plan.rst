@@ -469,7 +469,8 @@ one. A case counts as covered only when a passing test reaches it.
      - Covered (two cycles each)
    * - Trap commit with a kill or a resolve in one cycle
      - ``random_spec_s1``, ``random_spec_s2``
-     - Covered (one cycle each)
+     - Covered by ``random_spec_s1`` (one cycle). ``random_spec_s2`` now
+       stops at an assertion (``doc/known_issues.rst`` section 1).
    * - Kill-all while a dispatch waits, which the host withdraws
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
      - Covered (three and 20 withdrawn dispatches)
