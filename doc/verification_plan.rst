@@ -468,9 +468,9 @@ one. A case counts as covered only when a passing test reaches it.
      - ``random_spec_s1``, ``random_fp_reduction_spec_s1``
      - Covered (two cycles each)
    * - Trap commit with a kill or a resolve in one cycle
-     - ``random_spec_s1``, ``random_spec_s2``
-     - Covered by ``random_spec_s1`` (one cycle). ``random_spec_s2`` now
-       stops at an assertion (``doc/known_issues.rst`` section 1).
+     - ``commit_resolve_kill_s1``, ``random_spec_s91``
+     - Covered (two cycles of each combination, and one trap commit with a
+       kill and one with a resolve)
    * - Kill-all while a dispatch waits, which the host withdraws
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
      - Covered (three and 20 withdrawn dispatches)
