@@ -473,10 +473,10 @@ one. A case counts as covered only when a passing test reaches it.
        kill and one with a resolve)
    * - Kill-all while a dispatch waits, which the host withdraws
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
-     - Covered (three and 20 withdrawn dispatches)
+     - Covered (two and 20 withdrawn dispatches)
    * - Dispatch taken in the cycle of a kill-all
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
-     - Covered (two and five dispatches). The host offers the oldest
+     - Covered (one and five dispatches). The host offers the oldest
        discarded program instruction in the kill-all cycle.
    * - Dispatch in the cycle of a kill
      - ``kill_latency``
