@@ -339,6 +339,12 @@ checks. Rows that differ only in the seed share a line.
      - A corrected and an uncorrectable word in one load beat: both classes
        counted, ``LDB_UE`` logged at the uncorrectable lane, OVERFLOW set,
        the destination written as in ``ldb_double``
+   * - ``ldb_double_unused``
+     - Double-bit flip in a load buffer word that no active element takes a
+       byte of (past vl in the beat of a ``vle64.v``, an inactive element of
+       a masked ``vle64.v``): one ``LDB_UE``, no trap and no poison. In a
+       masked ``vle32.v``, a word with its low element inactive and its high
+       element active traps at the high element and poisons the word.
    * - ``stb_single``
      - Single-bit flip in one store buffer word of ``vse64.v``, corrected in
        memory, counted once as ``STB_CE`` and logged with its row and lane
@@ -488,7 +494,8 @@ one. A case counts as covered only when a passing test reaches it.
      - ``stb_double``, ``buffer_collisions``
      - Covered
    * - Double-bit error in the load buffer
-     - ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``
+     - ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``,
+       ``ldb_double_unused``
      - Covered
    * - Strided access with rs2 = x0
      - ``stride_x0``

@@ -1769,6 +1769,7 @@ const std::map<std::string, TestFunction> &tests() {
       {"stb_single", test_stb_single},
       {"stb_double", test_stb_double},
       {"ldb_two_classes", test_ldb_two_classes},
+      {"ldb_double_unused", test_ldb_double_unused},
       {"buffer_collisions", test_buffer_collisions},
       {"stride_x0", test_stride_x0},
       {"fault_first_trim", test_fault_first_trim},

@@ -78,6 +78,7 @@ bool test_ldb_double_first(Harness &h);
 bool test_stb_single(Harness &h);
 bool test_stb_double(Harness &h);
 bool test_ldb_two_classes(Harness &h);
+bool test_ldb_double_unused(Harness &h);
 bool test_buffer_collisions(Harness &h);
 bool test_stride_x0(Harness &h);
 bool test_fault_first_trim(Harness &h);

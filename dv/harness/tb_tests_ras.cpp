@@ -401,18 +401,20 @@ void check_ras(Harness &h, const RasExpect &expected, const std::string &what) {
 // Load buffer
 // ----------------------------------------------------------------------------
 
-// The load of v8 found the buffer word of element uncorrectable. It is
-// marked as such for the model, and the whole-register store of v8 that
-// follows must trap at the first byte of the poisoned word.
-size_t expect_poisoned_v8(Harness &h, Bench &bench, size_t load_index, unsigned element) {
+// The load of v8 found the buffer word of an element uncorrectable. The
+// load traps at element, the lowest active element with a byte in that
+// word, and the whole-register store of v8 that follows must trap at the
+// first byte of destination word word, which the load wrote poisoned.
+size_t expect_poisoned_v8(Harness &h, Bench &bench, size_t load_index, unsigned element,
+                          unsigned word) {
   h.hw_error_at[load_index] = element;
   h.hw_error_data.insert(load_index);
-  size_t dump_index          = h.program.size();
-  h.hw_error_at[dump_index] = 8 * element;
+  size_t dump_index         = h.program.size();
+  h.hw_error_at[dump_index] = 8 * word;
   h.hw_error_data.insert(dump_index);
-  std::printf("expected: cause 19 at element %u with v8 loaded whole and that word poisoned, so"
+  std::printf("expected: cause 19 at element %u with v8 loaded whole and word %u poisoned, so"
               " the store of v8 completes with cause 19 at byte %u\n",
-              element, 8 * element);
+              element, word, 8 * word);
   bench.dump(8, 1);
   return dump_index;
 }
@@ -497,7 +499,7 @@ bool load_flip(Harness &h, bool uncorrectable, bool first) {
   h.program.push_back({make(insn, 64, 0, 8, false, false, base)});
   size_t dump_index = 0;
   if (uncorrectable)
-    dump_index = expect_poisoned_v8(h, bench, index, element);
+    dump_index = expect_poisoned_v8(h, bench, index, element, element);
   else
     bench.dump(8, 1);
   bench.dump(24, 1);
@@ -598,7 +600,7 @@ bool test_ldb_two_classes(Harness &h) {
   h.program.push_back({make(load(64, 24, 10), 64, 0, 8, false, false, kData + 0x1000)});
   size_t load_index = h.program.size();
   h.program.push_back({make(load(64, 8, 10), 64, 0, 8, false, false, base)});
-  size_t dump_index = expect_poisoned_v8(h, bench, load_index, element);
+  size_t dump_index = expect_poisoned_v8(h, bench, load_index, element, element);
   bench.dump(24, 1);
   run_watched(h, watch, &hold);
   if (!watch.check(h)) return false;
@@ -615,6 +617,92 @@ bool test_ldb_two_classes(Harness &h) {
              buffer_location(watch.targets[1].row, poisoned),
              true},
             "load beat with CE and UE lanes");
+  h.final_checks();
+  return !h.checker.failed();
+}
+
+// Uncorrectable load buffer words that no active element takes a byte of:
+// a word past vl in the beat of a short vle64.v and the word of an inactive
+// element of a masked vle64.v are counted as LDB_UE, and the load neither
+// traps nor poisons its destination. In a masked vle32.v, a word whose low
+// element is inactive and whose high element is active traps at the high
+// element and poisons the destination word.
+bool test_ldb_double_unused(Harness &h) {
+  Bench        bench(h);
+  BufferMacros buffer;
+  if (!bench.open(buffer, kLoadBuffer) || !bench.start()) return false;
+
+  enum Case { kPastVl, kInactive, kHalfActive };
+  for (Case which : {kPastVl, kInactive, kHalfActive}) {
+    uint64_t base    = kData + 0x6800 + 0x400 * unsigned(which);
+    bool     masked  = which != kPastVl;
+    unsigned sew     = which == kHalfActive ? 32 : 64;
+    uint64_t vl      = which == kPastVl ? h.rng.range(1, 3) : 512 / sew;
+    unsigned word    = 0;
+    unsigned element = 0;
+
+    // Mask slot with the wanted pattern
+    if (masked) {
+      std::vector<unsigned> choices;
+      for (unsigned slot = 0; choices.empty() && slot < kMaskBytes / 64; slot++) {
+        std::vector<uint8_t> bytes(bench.masks.begin() + 64 * slot,
+                                   bench.masks.begin() + 64 * (slot + 1));
+        for (unsigned w = 0; w < 8; w++) {
+          bool low  = which == kInactive ? mask_bit(bytes, w) : mask_bit(bytes, 2 * w);
+          bool high = which == kInactive || mask_bit(bytes, 2 * w + 1);
+          if (!low && high) choices.push_back(w);
+        }
+        if (!choices.empty()) bench.load_mask(slot);
+      }
+      if (choices.empty()) {
+        h.checker.fail(h.cycle(), "no mask slot with the wanted pattern");
+        return false;
+      }
+      word    = choices[h.rng.below(choices.size())];
+      element = which == kInactive ? word : 2 * word + 1;
+    } else {
+      word = unsigned(h.rng.range(vl, 3));
+    }
+
+    std::string name = which == kPastVl     ? "vle64.v word " + std::to_string(word) + " past vl " +
+                                                  std::to_string(vl)
+                       : which == kInactive ? "masked vle64.v inactive element " +
+                                                  std::to_string(word)
+                                            : "masked vle32.v word " + std::to_string(word) +
+                                                  " with element " + std::to_string(element) +
+                                                  " active";
+    FlipWatch watch(buffer, {word_target(bench.data_word(base + 8 * word), uncorrectable_bits(h.rng),
+                                         name)});
+    HoldBack  hold;
+    bench.advance(false);
+    hold.arm(h);
+    h.program.push_back({make(load(64, 24, 10), 64, 0, 8, false, false, kData + 0x1000)});
+    size_t index = h.program.size();
+    h.program.push_back({make(load(sew, 8, 10, UNIT, 0, !masked), sew, 0, vl, false, false, base)});
+    size_t dump_index = 0;
+    if (which == kHalfActive) {
+      dump_index = expect_poisoned_v8(h, bench, index, element, word);
+    } else {
+      std::printf("expected: no trap, v8 not poisoned\n");
+      bench.dump(8, 1);
+    }
+    bench.dump(24, 1);
+    run_watched(h, watch, &hold);
+    if (!watch.check(h)) return false;
+    if (which == kHalfActive) {
+      bench.expect_trap(index, ncv::CAUSE_HARDWARE_ERROR, element, name);
+      bench.expect_trap(dump_index, ncv::CAUSE_HARDWARE_ERROR, 8 * word, "vs1r.v v8");
+    } else {
+      bench.expect_trap(index, Bench::kNone, 0, name);
+    }
+    check_ras(h,
+              {{{NCV_RAS_CLASS_LDB_UE, 1}},
+               NCV_RAS_CLASS_LDB_UE,
+               buffer_location(watch.targets[0].row, word % 4),
+               false},
+              name);
+    if (h.checker.failed()) return false;
+  }
   h.final_checks();
   return !h.checker.failed();
 }
