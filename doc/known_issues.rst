@@ -37,6 +37,11 @@ The following table lists the failing tests and the reason for each.
      - Stops at cycle 1414 in the assertion ``a_hdr_room`` of
        ``ncv_mem_ldtable`` (load header pushed into a full table), after
        kills by tag at cycles 1389 and 1405. This was not traced.
+   * - ``random_spec_s111``
+     - Stops at cycle 2753 in the assertion ``a_old_in_order`` of
+       ``ncv_mem_readout`` (old destination beat of another load). Kill-alls
+       at cycles 2327 and 2526 and a kill by tag at cycle 2569 came before
+       it. This was not traced.
 
 2 Features not yet verified
 ===========================
@@ -147,10 +152,11 @@ writes no register) was committed. By then p4 belonged to a younger
 instruction, so the fault corrupts a register and is not confined to the
 ROB check. Seeds 22, 42, 93 and 113 of this run and seeds 200, 209, 217
 and 255 of the repeated sweep stay in the suite, and all eight pass on
-commit 7371147, whose RTL is that of main commit 8a1e5ef. On that commit
-seeds 1 to 60 were run once more, and three failed: seed 2 at
-``a_reader_flush``, seed 17 at ``a_rows_in_ring`` and seed 47 at
-``a_hdr_room`` (section 1).
+commit 7371147, whose RTL is that of main commit 8a1e5ef. On the same RTL,
+seeds 1 to 120 were run once more, and seven failed: seeds 2 and 78 at
+``a_reader_flush``, seed 17 at ``a_rows_in_ring``, seeds 47, 101 and 118 at
+``a_hdr_room`` and seed 111 at ``a_old_in_order``. The smallest seed of each
+assertion is listed in section 1.
 
 The last seed of ``reset_traffic_stores`` with no read at its reset (seed
 68) stalled in the harness, not in the unit. The test holds a branch open
