@@ -21,74 +21,27 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``ldb_double``
-     - A double-bit error in a load buffer word of ``vle64.v`` traps the load
-       with cause 19 at the word's element, is counted and logged as
-       ``LDB_UE``, and the load writes its whole destination with the word
-       poisoned, so the whole-register store of the destination that follows
-       completes with cause 19. Section 4 of the interface specification now
-       gives such a load this rule. The test and the reference model still
-       expect the rule of a trapping load, under which every element from the
-       trapping one keeps its old value, and have not been brought to the
-       new rule.
-   * - ``ldb_double_first``
-     - As ``ldb_double`` for ``vle64ff.v`` with the error past element 0. The
-       load traps with cause 19 rather than trimming vl, as specified.
-   * - ``ldb_two_classes``
-     - As ``ldb_double``. The corrected and the uncorrectable lane of one
-       load beat are counted and logged as specified.
-   * - ``random_spec_s200``
-     - Stops at cycle 1844 in the assertion ``a_old_in_order`` of
-       ``ncv_mem_readout`` (old destination beat of another load). By the
-       host log 28 instructions were in flight, eight of them loads, and a
-       kill at cycle 1804 had discarded a wrong-path vle64.v and an indexed
-       store. This was not traced.
-   * - ``random_spec_s209``
-     - Stops at cycle 1821 in the assertion ``a_rows_in_ring`` of
-       ``ncv_mem_readout`` (load rows over-allocated), although by the host
-       log only one load (vle32ff.v) was in flight. A kill at cycle 1682
-       had discarded three loads. This was not traced.
-   * - ``random_spec_s217``
-     - Stops at cycle 948 in the assertion ``a_hdr_room`` of
-       ``ncv_mem_ldtable`` (load header pushed into a full table). The
-       table has one entry per ROB entry, and by the host log only five
-       loads were in flight. A trap commit at cycle 825 and kills at cycles
-       855, 917 and 938 had discarded ten loads. This was not traced.
-   * - ``random_spec_s255``
-     - Stops at cycle 1718 in the assertion ``a_old_read_written`` of
-       ``ncv_mem_ldold`` (old destination beat read before it was written).
-       A kill-all at cycle 1479 had discarded 22 instructions, ten of them
-       loads. This was not traced.
-   * - ``random_fp_reduction_kill_all_s204``
-     - The check of shape and rounding-mode bins fails (119 of 122), and
-       every result check passes. A kill-all at cycle 2793 took a dispatch
-       in its own cycle, so the host continued after that instruction and
-       skipped the seven FP reductions that the kill had discarded. The
-       test does not allow for reductions skipped at a kill-all, and 14 of
-       the 80 swept seeds failed in this way.
-   * - ``poison_index_s245``
-     - The ``VRF_UE`` count stays 0, where the test expects at least one.
-       The test flipped data bits 0 and 59 of one index word, a pair that
-       has the poison syndrome and is not counted
-       (``doc/ras_registers.rst`` section 3). The gather and the scatter
-       fault with cause 19 as expected. The double flip of the poison
-       tests, like that of ``secded_double``, may draw any two of the 72
-       bits and does not skip the eight poison-syndrome pairs.
-   * - ``random_spec_s22``
-     - The load table of the memory read-out asserts ``a_hdr_room`` (load
-       header pushed into a full table) at cycle 1786, 18 cycles after a
-       kill. Not traced. The seed sweep below explains why the fault is
-       older than the present host model.
-   * - ``random_spec_s42``
-     - ``ncv_mem_readout`` asserts ``a_old_in_order`` (old destination beat
-       of another load) at cycle 2350. Not traced.
-   * - ``random_spec_s93``
-     - ``ncv_mem_readout`` asserts ``a_rows_in_ring`` (load rows
-       over-allocated) at cycle 3008. Not traced.
-   * - ``random_spec_s113``
-     - ``ncv_mem_ldgather`` asserts ``a_walk_rows_taken`` (strided walk
-       waits for a row after the last request of its load) at cycle 1536.
-       Not traced.
+   * - ``random_spec_s2``
+     - Stops at cycle 3751 in the assertion ``a_reader_flush`` of
+       ``ncv_mem_ldold`` (old destination reader misses a flush), one cycle
+       after a kill by tag that discarded a wrong-path ``vlseg8e64.v`` (vl
+       7, SEW 8, LMUL 1/8) and took a dispatch in the same cycle. A kill-all
+       at cycle 3701 had discarded every instruction in flight. This was not
+       traced.
+   * - ``random_spec_s17``
+     - Stops at cycle 1721 in the assertion ``a_rows_in_ring`` of
+       ``ncv_mem_readout`` (load rows over-allocated). A kill-all at cycle
+       1596 and kills by tag at cycles 1614, 1630 and 1689 came before it.
+       This was not traced.
+   * - ``random_spec_s47``
+     - Stops at cycle 1414 in the assertion ``a_hdr_room`` of
+       ``ncv_mem_ldtable`` (load header pushed into a full table), after
+       kills by tag at cycles 1389 and 1405. This was not traced.
+   * - ``random_spec_s111``
+     - Stops at cycle 2753 in the assertion ``a_old_in_order`` of
+       ``ncv_mem_readout`` (old destination beat of another load). Kill-alls
+       at cycles 2327 and 2526 and a kill by tag at cycle 2569 came before
+       it. This was not traced.
 
 2 Features not yet verified
 ===========================
@@ -139,7 +92,7 @@ Of the 2,400 runs, 22 failed: 7 of ``random_spec``, 14 of
 ``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The other 27
 tests passed all 80 runs. The following table groups the failures by their
 first message. The smallest failing seed of each signature is kept in the
-suite (section 1).
+suite, and those that still fail are listed in section 1.
 
 .. list-table:: Repeated seed sweep, failure signatures
    :header-rows: 1
@@ -174,20 +127,36 @@ suite (section 1).
      - 1
      - 245
 
+The FP reduction failures were a fault of the host model of that commit. A
+kill-all took a dispatch in its own cycle, and the host continued after that
+instruction, so the reductions that the kill-all had discarded were never
+executed. The present host model offers the oldest discarded program
+instruction in the kill-all cycle, and all 14 seeds pass with it (run on
+commit 3c3bf2d), also the ten that take a dispatch in a kill-all cycle. The
+``poison_index`` failure was a fault of the test. Its double-bit flip drew
+data bits 0 and 59, a pair with the poison syndrome that is not counted
+(``doc/ras_registers.rst`` section 3). Every double-bit flip of the harness
+now skips the eight such pairs.
+
 The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
 240 of ``random_spec`` were run with it and, on the same RTL, with the
 previous host model, which never committed in the cycle of a resolve. 20
 seeds fail with the present model and 23 with the previous one. Every
-failure but one is one of the four memory read-out assertions of the
-``random_spec`` rows in section 1, and each of the four occurs with both
-models. The remaining failure (seed 5 with the previous model) is the ROB
+failure but one is one of four memory read-out assertions (``a_hdr_room``,
+``a_rows_in_ring``, ``a_old_in_order`` and ``a_old_read_written``), and each
+of the four occurs with both models. The remaining failure (seed 5 with the previous model) is the ROB
 assertion that a write-back named an entry outside its window. A probe of
 the register file write ports showed the load write port writing p4 with
 ROB id 29 at cycle 1085, 30 cycles after that id (a ``vsm.v``, which
 writes no register) was committed. By then p4 belonged to a younger
 instruction, so the fault corrupts a register and is not confined to the
-ROB check. The four seeds in section 1 stay in the
-suite.
+ROB check. Seeds 22, 42, 93 and 113 of this run and seeds 200, 209, 217
+and 255 of the repeated sweep stay in the suite, and all eight pass on
+commit 7371147, whose RTL is that of main commit 8a1e5ef. On the same RTL,
+seeds 1 to 120 were run once more, and seven failed: seeds 2 and 78 at
+``a_reader_flush``, seed 17 at ``a_rows_in_ring``, seeds 47, 101 and 118 at
+``a_hdr_room`` and seed 111 at ``a_old_in_order``. The smallest seed of each
+assertion is listed in section 1.
 
 The last seed of ``reset_traffic_stores`` with no read at its reset (seed
 68) stalled in the harness, not in the unit. The test holds a branch open
@@ -200,10 +169,10 @@ and the held load send its read. The loads of the held round now read the
 passed, with 1 to 48 reads in flight at each of their 300 resets.
 
 The model reports an address fault ahead of a poisoned store data word at
-the same element (``doc/interface.rst`` section 6), but the harness injects
-every poisoned word as an address-side fault. ``poison_store`` places no
-address fault on the poisoned element, so that precedence is checked in
-``model_selftest`` only.
+the same element (``doc/interface.rst`` section 6). The poison tests mark
+their store data words as such for the model, but ``poison_store`` and
+``poison_store_forms`` place no address fault on the poisoned element, so
+that precedence is checked in ``model_selftest`` only.
 
 Bits are flipped in the load and store buffers only in data bits, because
 the tests find a word in its row by content and the check bits cannot be

@@ -183,7 +183,8 @@ checks. Rows that differ only in the seed share a line.
      - Ordered scatter with repeated addresses, written in element order
    * - ``watchdog``
      - Lost read response, time-out fault, quarantine, late response and
-       interrupt
+       interrupt, with a limit of 512 cycles, about twice the longest time
+       that the harness can take to answer the other reads
    * - ``kill_gather``
      - Kill while an indexed load has returned part of its data, then the
        same region read on the correct path
@@ -331,11 +332,19 @@ checks. Rows that differ only in the seed share a line.
        lane
    * - ``ldb_double``, ``ldb_double_first``
      - Double-bit flip in one load buffer word of ``vle64.v`` and of
-       ``vle64ff.v`` past element 0: cause 19 at the element, elements from
-       it on unchanged, one ``LDB_UE`` logged with row and lane
+       ``vle64ff.v`` past element 0: cause 19 at the element and no trim,
+       the destination written whole with that word poisoned, one
+       ``LDB_UE`` logged with row and lane
    * - ``ldb_two_classes``
      - A corrected and an uncorrectable word in one load beat: both classes
-       counted, ``LDB_UE`` logged at the uncorrectable lane, OVERFLOW set
+       counted, ``LDB_UE`` logged at the uncorrectable lane, OVERFLOW set,
+       the destination written as in ``ldb_double``
+   * - ``ldb_double_unused``
+     - Double-bit flip in a load buffer word that no active element takes a
+       byte of (past vl in the beat of a ``vle64.v``, an inactive element of
+       a masked ``vle64.v``): one ``LDB_UE``, no trap and no poison. In a
+       masked ``vle32.v``, a word with its low element inactive and its high
+       element active traps at the high element and poisons the word.
    * - ``stb_single``
      - Single-bit flip in one store buffer word of ``vse64.v``, corrected in
        memory, counted once as ``STB_CE`` and logged with its row and lane
@@ -465,14 +474,15 @@ one. A case counts as covered only when a passing test reaches it.
      - ``random_spec_s1``, ``random_fp_reduction_spec_s1``
      - Covered (two cycles each)
    * - Trap commit with a kill or a resolve in one cycle
-     - ``random_spec_s1``, ``random_spec_s2``
-     - Covered (one cycle each)
+     - ``commit_resolve_kill_s1``, ``random_spec_s91``
+     - Covered (two cycles of each combination, and one trap commit with a
+       kill and one with a resolve)
    * - Kill-all while a dispatch waits, which the host withdraws
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
-     - Covered (three and 20 withdrawn dispatches)
+     - Covered (two and 20 withdrawn dispatches)
    * - Dispatch taken in the cycle of a kill-all
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
-     - Covered (two and five dispatches). The host offers the oldest
+     - Covered (one and five dispatches). The host offers the oldest
        discarded program instruction in the kill-all cycle.
    * - Dispatch in the cycle of a kill
      - ``kill_latency``
@@ -484,16 +494,19 @@ one. A case counts as covered only when a passing test reaches it.
      - ``stb_double``, ``buffer_collisions``
      - Covered
    * - Double-bit error in the load buffer
-     - ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``
-     - Not covered. The tests reach the case and fail
-       (``doc/known_issues.rst`` section 1).
+     - ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``,
+       ``ldb_double_unused``
+     - Covered
    * - Strided access with rs2 = x0
      - ``stride_x0``
      - Covered, loads and stores
 
 In ``secded_double``, v0, v8 and v16 (LMUL 8) are filled with ``vmv.v.x``.
 The word holding the v16 pattern is located in the macros by its content, and
-two of its 72 bits are inverted. Then ``vmul.vv v24, v8, v0`` and ``vadd.vv
+two of its 72 bits are inverted. The two bits are never one of the eight
+pairs whose double error has the poison syndrome (``doc/ras_registers.rst``
+section 3), because such a word reads as poison and is not counted. The
+poison tests draw their flips in the same way. Then ``vmul.vv v24, v8, v0`` and ``vadd.vv
 v0, v24, v16`` are dispatched. The vadd must complete with a hardware error
 (cause 19) and vstart 0, ``VRF_UE`` must count exactly one event, and the log
 must hold class 1 and the flipped word's register, beat and lane. The vmul
@@ -511,6 +524,15 @@ it move the buffer ring, so the rows of both banks are used. The expected
 macro row r / 2) and the lane from the address of a load or the element of a
 store. Only data bits are flipped, and the pairs with the poison syndrome
 are never chosen.
+
+After an uncorrectable load buffer word, the load must trap with cause 19 at
+the word's element, and the whole-register store of its destination that
+follows must complete with cause 19 at the word's first byte. The test finds
+the destination in the register file as the physical register that holds the
+seven other loaded elements, each exactly once. Those seven words must carry
+valid check bits, and the remaining word must carry the poison pattern
+(check bits inverted). The check bits are computed from the construction rule
+of the code that the SECDED unit test also uses.
 
 5 Targets
 =========

@@ -318,7 +318,11 @@ bool test_watchdog(Harness &h) {
   h.reset(8, true);
   bool slverr = false;
   for (unsigned k = 0; k < 4; k++) h.step();
-  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, 4, &slverr);
+  // An ID may expire one limit after its AR. The other reads take up to 60
+  // cycles and then share the R channel with up to 47 bursts of four beats,
+  // so the limit is 512 cycles, twice their worst case and well before the
+  // late release.
+  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, 32, &slverr);
   h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, 1u << NCV_RAS_CLASS_RD_TIMEOUT, &slverr);
   h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
   h.run_until_done();
@@ -332,7 +336,10 @@ bool test_watchdog(Harness &h) {
   h.checker.expect(h.ras_irq(), h.cycle(), "no interrupt for an enabled read time-out");
 
   // The late response frees the quarantined ID and is counted as late
+  // The count is read a few cycles after the last beat, because the read
+  // engine may take some cycles to report the beat
   for (unsigned k = 0; k < 4000 && h.reads_outstanding(); k++) h.step();
+  for (unsigned k = 0; k < 8; k++) h.step();
   uint32_t late = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_LATE_RSP), &slverr);
   quarantined   = h.apb_read(NCV_RAS_QUARANTINED_OFFSET, &slverr);
   h.checker.expect(late >= 1, h.cycle(), "late response not counted");
@@ -1213,9 +1220,7 @@ bool test_secded_double(Harness &h) {
                    "v16 pattern found in " + std::to_string(words.size()) + " lane words, expected 64");
   if (words.empty()) return false;
   WordLocation target = words[h.rng.below(words.size())];
-  unsigned     first  = unsigned(h.rng.below(VrfMacros::kWordBits));
-  unsigned     second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) %
-                    VrfMacros::kWordBits;
+  auto [first, second] = uncorrectable_pair(h.rng, VrfMacros::kWordBits);
   vrf.flip(target.preg, target.beat, target.lane, first);
   vrf.flip(target.preg, target.beat, target.lane, second);
   std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, target.preg,
@@ -1594,8 +1599,7 @@ bool poison_word(Harness &h, VrfMacros &vrf, uint64_t value) {
   h.checker.expect(words.size() == 1, h.cycle(),
                    "word " + hex(value) + " found " + std::to_string(words.size()) + " times");
   if (words.size() != 1) return false;
-  unsigned first  = unsigned(h.rng.below(VrfMacros::kWordBits));
-  unsigned second = (first + 1 + unsigned(h.rng.below(VrfMacros::kWordBits - 1))) % VrfMacros::kWordBits;
+  auto [first, second] = uncorrectable_pair(h.rng, VrfMacros::kWordBits);
   vrf.flip(words[0].preg, words[0].beat, words[0].lane, first);
   vrf.flip(words[0].preg, words[0].beat, words[0].lane, second);
   std::printf("flipped bits %u and %u of preg %u beat %u lane %u\n", first, second, words[0].preg,
@@ -1686,6 +1690,7 @@ bool test_poison_store(Harness &h) {
   if (!poison_word(h, vrf, values[element])) return false;
   std::printf("poisoned data element %u\n", element);
   h.hw_error_at[h.program.size()] = element;
+  h.hw_error_data.insert(h.program.size());
   h.program.push_back({make(store(64, 16, 10), 64, 0, 8, false, false, kData + 0xd000)});
   dump_clean_groups(h, 16);
   h.run_until_done();
@@ -1764,6 +1769,7 @@ const std::map<std::string, TestFunction> &tests() {
       {"stb_single", test_stb_single},
       {"stb_double", test_stb_double},
       {"ldb_two_classes", test_ldb_two_classes},
+      {"ldb_double_unused", test_ldb_double_unused},
       {"buffer_collisions", test_buffer_collisions},
       {"stride_x0", test_stride_x0},
       {"fault_first_trim", test_fault_first_trim},
