@@ -3,18 +3,34 @@
 # Register ownership across rename, commit, kill and restore
 # ============================================================================
 
-# Bounded at seven cycles on the reduced instance in the wrapper. Eight
-# cycles did not finish within ten minutes, and PDR did not converge.
+# Unbounded proof of the reduced instance in the wrapper, one task per group
+# of invariants. Task rtl proves the RTL's own assertions.
+[tasks]
+window
+retire
+spec
+chain
+flight
+entry
+rtl
+
 [options]
-mode bmc
-depth 7
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla -- --noincr
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
+window: read_slang -D FORMAL -D NCV_PROOF_GROUP=0 -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
+retire: read_slang -D FORMAL -D NCV_PROOF_GROUP=1 -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
+spec:   read_slang -D FORMAL -D NCV_PROOF_GROUP=2 -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
+chain:  read_slang -D FORMAL -D NCV_PROOF_GROUP=3 -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
+flight: read_slang -D FORMAL -D NCV_PROOF_GROUP=4 -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
+entry:  read_slang -D FORMAL -D NCV_PROOF_GROUP=5 -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
+rtl:    read_slang -D FORMAL -D NCV_PROOF_GROUP=6 -U SYNTHESIS ncv_pkg.sv ncv_rename_freelist.sv ncv_rename.sv ncv_rename_formal.sv --top ncv_rename_formal
 prep -top ncv_rename_formal
+~rtl: chformal -assert -remove a:src=ncv_rename.sv:* a:src=ncv_rename_freelist.sv:* %u
 splitnets -driver
 opt_clean
 
