@@ -602,7 +602,9 @@ module ncv_rename_formal
   // other group as it held a cycle earlier. Together the tasks give the
   // induction step for the whole invariant, and each query stays small.
   // Group NumGroups is the RTL's own assertions, which the other tasks drop.
-  localparam int unsigned NumGroups = 6;
+  // The partition of the snapshots is the largest query, so it has one
+  // group per ROB slot.
+  localparam int unsigned NumGroups = 5 + Entries;
   localparam int unsigned ProofGroup = `NCV_PROOF_GROUP;
 
   logic [NumGroups-1:0] group_holds;
@@ -612,8 +614,11 @@ module ncv_rename_formal
   assign group_holds[1] = retire_partitioned;
   assign group_holds[2] = spec_partitioned;
   assign group_holds[3] = &chain_link;
-  assign group_holds[4] = &flight_partitioned;
-  assign group_holds[5] = (&flight_sound) && (&flight_nested) && rename_sound;
+  assign group_holds[4] = (&flight_sound) && (&flight_nested) && rename_sound;
+
+  for (genvar slot = 0; slot < Entries; slot++) begin : gen_flight_groups
+    assign group_holds[5+slot] = flight_partitioned[slot];
+  end
 
   always_ff @(posedge clk_i) begin
     group_held_q <= rst_ni ? group_holds : '1;
