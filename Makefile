@@ -68,16 +68,17 @@ $(BUILD)/model/spike_model_check: dv/harness/spike_model_check.cpp dv/harness/tb
 SIM_LISTS  ?= $(RTL_LISTS)
 SIM_DIR    := $(BUILD)/sim
 SIM_BIN    := $(SIM_DIR)/Vncv_tb
+TB_SV      := dv/harness/ncv_reg_owner_check.sv dv/harness/ncv_tb.sv
 HARNESS    := $(filter-out dv/harness/spike_model_check.cpp,$(wildcard dv/harness/*.cpp)) \
               $(wildcard dv/harness/*.h)
 VFLAGS     := --cc --exe --build -j $(JOBS) --assert --vpi -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -O2 \
               -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/$(MODEL_DIR) -I$(CURDIR)/dv/harness -I$(CURDIR)/sw"
 
-$(SIM_BIN): $(RTL_FILES) dv/harness/ncv_tb.sv $(HARNESS) $(MODEL_SRC) $(MODEL_HDR)
+$(SIM_BIN): $(RTL_FILES) $(TB_SV) $(HARNESS) $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(SIM_DIR)
 	verilator $(VFLAGS) --top-module ncv_tb -Mdir $(SIM_DIR) -o Vncv_tb \
-	  $(foreach f,$(SIM_LISTS),-f $(f)) -f $(MACRO_LIST) dv/harness/ncv_tb.sv \
+	  $(foreach f,$(SIM_LISTS),-f $(f)) -f $(MACRO_LIST) $(TB_SV) \
 	  $(abspath $(filter %.cpp,$(HARNESS)) $(MODEL_SRC)) > $(SIM_DIR)/build.log 2>&1 \
 	  || (tail -40 $(SIM_DIR)/build.log; exit 1)
 

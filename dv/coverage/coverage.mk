@@ -18,10 +18,10 @@ COV_SOURCES := dv/coverage/ncv_cov_dump.sv dv/coverage/ncv_cov_dump.cpp
 COV_VFLAGS  := $(subst -std=c++17 -O2,-std=c++17,$(VFLAGS)) \
                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
-$(COV_SIM): $(RTL_FILES) dv/harness/ncv_tb.sv $(HARNESS) $(MODEL_SRC) $(MODEL_HDR) $(COV_SOURCES)
+$(COV_SIM): $(RTL_FILES) $(TB_SV) $(HARNESS) $(MODEL_SRC) $(MODEL_HDR) $(COV_SOURCES)
 	mkdir -p $(@D)
 	verilator $(COV_VFLAGS) --coverage-line --top-module ncv_tb -Mdir $(@D) -o Vncv_tb \
-	  $(foreach f,$(SIM_LISTS),-f $(f)) -f $(MACRO_LIST) dv/harness/ncv_tb.sv \
+	  $(foreach f,$(SIM_LISTS),-f $(f)) -f $(MACRO_LIST) $(TB_SV) \
 	  dv/coverage/ncv_cov_dump.sv \
 	  $(abspath $(filter %.cpp,$(HARNESS)) $(MODEL_SRC) dv/coverage/ncv_cov_dump.cpp) \
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)

@@ -237,4 +237,35 @@ module ncv_tb
       .mem_idle_o      (mem_idle_o)
   );
 
+  // --------------------------------------------------------------------------
+  // Register ownership checker
+  // --------------------------------------------------------------------------
+
+  bind ncv_top ncv_reg_owner_check #(
+      .Cfg(Cfg)
+  ) u_reg_owner_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .map_i             (u_rename.map_q),
+      .retire_map_i      (u_rename.retire_map_q),
+      .ckpt_map_i        (u_rename.ckpt_map_q),
+      .ckpt_head_even_i  (u_rename.ckpt_head_even_q),
+      .ckpt_head_odd_i   (u_rename.ckpt_head_odd_q),
+      .ckpt_valid_i      (ckpt_valid),
+      .ckpt_rob_id_i     (ckpt_rob_id),
+      .even_rows_i       (u_rename.u_free_even.entry_q),
+      .even_head_i       (u_rename.u_free_even.head_q),
+      .even_commit_head_i(u_rename.u_free_even.commit_head_q),
+      .even_tail_i       (u_rename.u_free_even.tail_q),
+      .odd_rows_i        (u_rename.u_free_odd.entry_q),
+      .odd_head_i        (u_rename.u_free_odd.head_q),
+      .odd_commit_head_i (u_rename.u_free_odd.commit_head_q),
+      .odd_tail_i        (u_rename.u_free_odd.tail_q),
+      .rob_head_i        (u_rob.head_q),
+      .rob_tail_i        (u_rob.tail_q),
+      .rob_mapping_i     (u_rob.mapping_q),
+      .commit_i          (commit),
+      .flush_i           (flush)
+  );
+
 endmodule
