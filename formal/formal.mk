@@ -21,7 +21,16 @@ formal:
 
 # The wrappers are built without FORMAL, so their concurrent assertions run
 .PHONY: formal-sim
-formal-sim: $(foreach unit,$(FORMAL_SIMS),formal-sim-$(unit))
+formal-sim: $(foreach unit,$(FORMAL_SIMS),formal-sim-$(unit)) formal-sim-rename
+
+.PHONY: formal-sim-rename
+formal-sim-rename:
+	mkdir -p $(FORMAL_BUILD)/sim
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module ncv_rename_formal_tb -Mdir $(FORMAL_BUILD)/sim/rename -o Vtb \
+	  rtl/ncv_pkg.sv rtl/ncv_rename_freelist.sv rtl/ncv_rename.sv formal/ncv_rename_formal.sv \
+	  formal/ncv_rename_formal_tb.sv > $(FORMAL_BUILD)/sim/rename.build.log
+	$(FORMAL_BUILD)/sim/rename/Vtb
 
 .PHONY: formal-sim-%
 formal-sim-%:
