@@ -377,8 +377,10 @@ of them fails a test today.
        about 600 bits per entry and the six-beat operand streams of the FP
        sequencer.
    * - Rename proof
-     - ``formal/rename_freelist.sby`` is bounded at depth 7 on a reduced
-       instance, and the abc engines give no counterexample trace.
+     - ``formal/rename_freelist.sby`` proves register ownership without
+       bound at 4 architectural and 8 physical registers, 2 checkpoints and
+       4 ROB entries, behind a bare ROB. At the product size ownership is
+       checked only by the ownership checker of the top-level tests.
    * - ID pool proofs
      - The read and write ID pools are proved at four and two IDs, not at 48
        and 16. At the product sizes the report bounds of

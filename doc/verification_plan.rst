@@ -111,6 +111,49 @@ Every test ends with a failure when 20,000 cycles pass without a completion or
 a commit, or after 200,000 cycles. RTL assertions stay enabled and stop the
 simulation.
 
+The register ownership checker ``ncv_reg_owner_check`` is bound into
+``ncv_top`` by ``ncv_tb``, so it runs in every top-level test. It reads the
+rename maps, the checkpoints and both free lists of ``ncv_rename`` and the
+window and destination entries of ``ncv_rob``, and counts in each cycle how
+often every physical register is held. The registers awaiting release are
+taken from the ROB, as the old registers of every entry from the commit on its
+way to the tail, and not from rename. The following table lists its
+assertions.
+
+.. list-table:: Ownership checker assertions
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assertion
+     - Holds when
+   * - ``a_retire_owned``
+     - every register is held exactly once by the retirement map and the rows
+       between the commit head and the tail of its free list
+   * - ``a_spec_owned``
+     - every register is held exactly once by the speculative map, the rows
+       between the head and the tail and the old registers of the entries
+       awaiting release
+   * - ``a_ckpt_owned``
+     - every register is held exactly once by an open checkpoint's map, the
+       rows from its saved heads to the tails and the old registers of the
+       entries older than its opener
+   * - ``a_ckpt_in_queue``
+     - the opener of every open checkpoint awaits release
+   * - ``a_queue_bounded``
+     - at most 32 entries await release
+
+After a trap commit or a kill-all the ROB is empty in the cycle of the flush
+broadcast, while rename copies its retirement map only at the end of that
+cycle. ``a_spec_owned`` and ``a_ckpt_owned`` are therefore not checked in that
+cycle, and ``a_retire_owned`` is.
+
+The checker was shown to fail on a scratch copy of ``ncv_tb`` that changes
+one of its inputs. With one bit of the old register of ROB entry 0 inverted,
+``random_spec`` seed 1 stops on ``a_spec_owned``. With the commit broadcast
+withheld from the checker it stops on ``a_spec_owned`` too, and with the saved
+even head of checkpoint 0 moved by one row it stops on ``a_ckpt_owned``. The
+unchanged copy passes the same test.
+
 2 Running the tests
 ===================
 
@@ -564,7 +607,60 @@ The VRF write of a loaded word is taken as the edge before the first cycle in
 which the word appears in a macro. Every 8-byte word of the stream is random,
 so its first appearance identifies it.
 
-6 Not covered
+6 Formal Proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of ``formal/``. Each proof places
+one unit at a reduced size in a wrapper that compares it with a reference
+written from the interface description, and ``formal/README.rst`` describes
+the wrappers, their invariants, their limits and the time of each proof.
+Every proof must be decided. A failed, bounded or undecided proof, an error
+or a run past the time limit fails the target. The following table lists the
+proof files. Every one of their 17 proofs passed in ``make formal`` on commit
+10190aa.
+
+.. list-table:: Proof files
+   :header-rows: 1
+   :widths: 24 40 22 14
+
+   * - File
+     - Unit and size
+     - Engine
+     - Result
+   * - ``rd_ids.sby``, ``rd_ids_progress.sby``
+     - ``ncv_mem_rd_ids``, 4 IDs, 2-bit rows
+     - abc pdr
+     - unbounded
+   * - ``rd_ids_cover.sby``
+     - as ``rd_ids.sby``
+     - smtbmc yices
+     - covers, depth 20
+   * - ``rename_freelist.sby``
+     - ``ncv_rename``, 4 architectural and 8 physical registers, 2
+       checkpoints, bare ROB of 4 entries
+     - smtbmc bitwuzla, k-induction of depth 1 in 10 tasks
+     - unbounded
+   * - ``rob_order.sby``
+     - ``ncv_rob``, 4 entries
+     - abc pdr
+     - unbounded
+   * - ``wr_ids.sby``, ``wr_ids_progress.sby``
+     - ``ncv_mem_wr_ids``, 2 IDs, 4 writes, 1-bit region, 2-bit mask
+     - abc pdr
+     - unbounded
+   * - ``wr_ids_cover.sby``
+     - as ``wr_ids.sby``
+     - smtbmc yices
+     - covers, depth 20
+
+The register ownership proof is the one of ``rename_freelist.sby``. It shows
+for the reduced rename stage that in every reachable state every physical
+register is free, mapped or awaits release exactly once, in the retirement
+state, in the speculative state and in the state kept by every open
+checkpoint. The ownership checker of section 1 checks the same partition at
+the product size in every top-level test.
+
+7 Not covered
 =============
 
 The following are not covered by any passing top-level test.
