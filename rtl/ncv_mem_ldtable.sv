@@ -135,6 +135,10 @@ module ncv_mem_ldtable
 
   // Flushes hit a suffix in program order, so the oldest flushed load is
   // the hit entry whose older neighbour is not hit, or the head.
+  //
+  // The distance from the head is taken in slot width and only then
+  // widened. A subtraction at the count width would add the table depth
+  // whenever the oldest flushed slot lies past the end of the ring.
   slot_vec_t  flush_hit;
   slot_vec_t  flush_first;
   slot_t      flush_slot;
@@ -151,7 +155,7 @@ module ncv_mem_ldtable
     flush_first    = flush_hit & (head_bit_q | ~rotate_up(flush_hit));
     load_flush     = |flush_hit;
     flush_slot     = slot_index(flush_first);
-    flush_rel      = load_flush ? ld_count_t'(flush_slot - head_q) : count_q;
+    flush_rel      = load_flush ? ld_count_t'(slot_t'(flush_slot - head_q)) : count_q;
 
     flush_mask_ptr = '0;
     flush_bank     = 1'b0;
@@ -479,6 +483,11 @@ module ncv_mem_ldtable
   a_hdr_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_i |-> count_q != ld_count_t'(LdSlots))
   else $error("load header pushed into a full table");
+
+  a_count_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q == ld_count_t'($countones(valid_q)))
+  else $error("load count differs from the valid entries");
 
   a_mask_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

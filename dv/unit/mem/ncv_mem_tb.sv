@@ -2051,6 +2051,40 @@ module ncv_mem_tb;
     end
   endtask
 
+  // Four loads stay in the table behind the first, which waits for its old
+  // group, and a flush takes the fourth. Three loads survive each round, so
+  // over 32 rounds the flushed load falls past the end of the table ring
+  // from every head slot.
+  task automatic test_flush_ring_wrap(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      automatic int ids[4];
+      for (int k = 0; k < 4; k++) begin
+        ids[k] = new_insn(1'b0, 3, 1, random_base(k), 1'(k % 2), 0);
+      end
+      @(negedge clk);
+      clear_old(ids[0]);
+      foreach (ids[k]) issue(ids[k]);
+      repeat ($urandom_range(20, 2)) @(posedge clk);
+
+      @(negedge clk);
+      flush = '{valid: 1'b1, all: 1'b0, rob_id: rob_id_t'(ids[3])};
+      @(negedge clk);
+      flush = '0;
+      produce_old(ids[0], 8);
+
+      for (int k = 0; k < 3; k++) begin
+        wait_status(ids[k]);
+        check_load(ids[k]);
+      end
+      repeat (100) @(posedge clk);
+      if (insns[ids[3]].status_seen) fail($sformatf("flushed load %0d reported", ids[3]));
+      foreach (ids[k]) insns[ids[k]].used = 1'b0;
+      wait_idle();
+      if (int'(lsu_rsp.rows_free) != LdRows) fail("rows not returned after the flush");
+    end
+    test_loads(2, 1'b1);
+  endtask
+
   // Gathers where each one merges into the destination of the one before,
   // as in a loop of tail-undisturbed gathers. Four register groups rotate,
   // and a group is taken again only after the load that reads it as its
@@ -2668,6 +2702,8 @@ module ncv_mem_tb;
     $display("RESULT old_wait errors=%0d", errors);
     test_old_flush(24);
     $display("RESULT old_flush errors=%0d", errors);
+    test_flush_ring_wrap(32);
+    $display("RESULT flush_ring_wrap errors=%0d", errors);
 
     latency      = 40;
     wr_ready_pct = 100;
