@@ -37,28 +37,6 @@ The following table lists the failing tests and the reason for each.
    * - ``ldb_two_classes``
      - As ``ldb_double``. The corrected and the uncorrectable lane of one
        load beat are counted and logged as specified.
-   * - ``random_spec_s200``
-     - Stops at cycle 1844 in the assertion ``a_old_in_order`` of
-       ``ncv_mem_readout`` (old destination beat of another load). By the
-       host log 28 instructions were in flight, eight of them loads, and a
-       kill at cycle 1804 had discarded a wrong-path vle64.v and an indexed
-       store. This was not traced.
-   * - ``random_spec_s209``
-     - Stops at cycle 1821 in the assertion ``a_rows_in_ring`` of
-       ``ncv_mem_readout`` (load rows over-allocated), although by the host
-       log only one load (vle32ff.v) was in flight. A kill at cycle 1682
-       had discarded three loads. This was not traced.
-   * - ``random_spec_s217``
-     - Stops at cycle 948 in the assertion ``a_hdr_room`` of
-       ``ncv_mem_ldtable`` (load header pushed into a full table). The
-       table has one entry per ROB entry, and by the host log only five
-       loads were in flight. A trap commit at cycle 825 and kills at cycles
-       855, 917 and 938 had discarded ten loads. This was not traced.
-   * - ``random_spec_s255``
-     - Stops at cycle 1718 in the assertion ``a_old_read_written`` of
-       ``ncv_mem_ldold`` (old destination beat read before it was written).
-       A kill-all at cycle 1479 had discarded 22 instructions, ten of them
-       loads. This was not traced.
    * - ``random_fp_reduction_kill_all_s204``
      - The check of shape and rounding-mode bins fails (119 of 122), and
        every result check passes. A kill-all at cycle 2793 took a dispatch
@@ -74,21 +52,14 @@ The following table lists the failing tests and the reason for each.
        fault with cause 19 as expected. The double flip of the poison
        tests, like that of ``secded_double``, may draw any two of the 72
        bits and does not skip the eight poison-syndrome pairs.
-   * - ``random_spec_s22``
-     - The load table of the memory read-out asserts ``a_hdr_room`` (load
-       header pushed into a full table) at cycle 1786, 18 cycles after a
-       kill. Not traced. The seed sweep below explains why the fault is
-       older than the present host model.
-   * - ``random_spec_s42``
-     - ``ncv_mem_readout`` asserts ``a_old_in_order`` (old destination beat
-       of another load) at cycle 2350. Not traced.
-   * - ``random_spec_s93``
-     - ``ncv_mem_readout`` asserts ``a_rows_in_ring`` (load rows
-       over-allocated) at cycle 3008. Not traced.
-   * - ``random_spec_s113``
-     - ``ncv_mem_ldgather`` asserts ``a_walk_rows_taken`` (strided walk
-       waits for a row after the last request of its load) at cycle 1536.
-       Not traced.
+   * - ``watchdog``
+     - The first whole-register load of the register set-up (``vl8re64.v``
+       at program index 0, which reads no lost block) completes with a load
+       access fault at element 12, where the model expects no trap, and the
+       register dump stores zeros from that element on. The test sets a
+       limit of 4 prescaler ticks, under which an ID expires 64 to 128
+       cycles after it is issued. The failure is the same on main commit
+       8a1e5ef and with the load table fix of section 2. It was not traced.
 
 2 Features not yet verified
 ===========================
@@ -138,7 +109,7 @@ the timeout of its test in ``dv/tests/tests.tsv``, and none timed out.
 Of the 2,400 runs, 22 failed: 7 of ``random_spec``, 14 of
 ``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The other 27
 tests passed all 80 runs. The following table groups the failures by their
-first message. The smallest failing seed of each signature is kept in the
+first message. The smallest failing seed of each signature was kept in the
 suite (section 1).
 
 .. list-table:: Repeated seed sweep, failure signatures
@@ -177,17 +148,35 @@ suite (section 1).
 The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
 240 of ``random_spec`` were run with it and, on the same RTL, with the
 previous host model, which never committed in the cycle of a resolve. 20
-seeds fail with the present model and 23 with the previous one. Every
-failure but one is one of the four memory read-out assertions of the
-``random_spec`` rows in section 1, and each of the four occurs with both
-models. The remaining failure (seed 5 with the previous model) is the ROB
-assertion that a write-back named an entry outside its window. A probe of
-the register file write ports showed the load write port writing p4 with
-ROB id 29 at cycle 1085, 30 cycles after that id (a ``vsm.v``, which
-writes no register) was committed. By then p4 belonged to a younger
-instruction, so the fault corrupts a register and is not confined to the
-ROB check. The four seeds in section 1 stay in the
-suite.
+seeds failed with the present model and 23 with the previous one. Every
+failure but one was one of the four memory read-out assertions above, and
+each of the four occurred with both models. The remaining failure (seed 5
+with the previous model) was the ROB assertion that a write-back named an
+entry outside its window. A probe of the register file write ports showed
+the load write port writing p4 with ROB id 29 at cycle 1085, 30 cycles after
+that id (a ``vsm.v``, which writes no register) was committed. By then p4
+belonged to a younger instruction, so the fault corrupted a register.
+
+One fault of the load table was found and fixed. A flush set the table
+count to the distance from the head to the oldest flushed load, and that
+distance was subtracted at the width of the count rather than of the slot
+index. When the oldest flushed load sat in a slot below the head, past the
+end of the ring, the count came out 32 too high, and the read-out went on to
+drain stale entries whose rows, old destination registers and ROB IDs
+belonged to loads that had left the table. The distance is now taken modulo
+the table depth. The unit test ``flush_ring_wrap`` flushes a load past the
+end of the ring from every head slot, and it stops in ``a_rows_in_ring``
+without the fix.
+
+The seeds once listed in section 1 for these assertions were not traced.
+On main commit 8a1e5ef, just before the fix, each of them already passed
+with the cycle count it has after the fix, and the change that moved them
+was not looked for. Seeds 1 to 120 of ``random_spec`` were then run on that
+commit, and 7 failed (2, 17, 47, 78, 101, 111 and 118, seed 2 being a row of
+the suite) in ``a_hdr_room``, ``a_rows_in_ring``, ``a_old_in_order`` and the
+reader assertion ``a_reader_flush``. With the fix, seeds 1 to 279 pass with
+the present host model and seeds 1 to 240 with the previous one, so every
+seed named in this section passes, seed 5 included.
 
 The last seed of ``reset_traffic_stores`` with no read at its reset (seed
 68) stalled in the harness, not in the unit. The test holds a branch open

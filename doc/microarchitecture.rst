@@ -703,7 +703,9 @@ the next head record and the load of the old destination reader. The masks
 (8 of 512 bits) stay in flip-flops because they would fill 12
 fakeregfile_32x46 columns at a quarter of their depth. The flush search marks
 the hit entries and takes the one whose older neighbour is not hit, without a
-priority chain over the table. The hold on
+priority chain over the table. The count of loads left is the distance from
+the head to that entry around the ring, taken modulo 32, because the entry
+can lie in a slot below the head. The hold on
 the pieces of a gather (see below) is registered from the table state of the
 next cycle, and a load that leaves counts for one more cycle. Strided loads and gathers are assembled one element per cycle from
 their single-beat rows by a gather stage in front of the merge. The stage
