@@ -58,8 +58,13 @@ The following table lists the failing tests and the reason for each.
        access fault at element 12, where the model expects no trap, and the
        register dump stores zeros from that element on. The test sets a
        limit of 4 prescaler ticks, under which an ID expires 64 to 128
-       cycles after it is issued. The failure is the same on main commit
-       8a1e5ef and with the load table fix of section 2. It was not traced.
+       cycles after it is issued. The burst holding element 12 was issued
+       at cycle 71 and its last beat came at cycle 142, after its ID had
+       expired, because the AXI model draws a latency of 10 to 60 cycles
+       and interleaves the beats of every ready read at random. The limit
+       of the test is too short for some reads that are not lost.
+       The failure is the same on main commit 8a1e5ef and with the load
+       table fix of section 2.
 
 2 Features not yet verified
 ===========================
