@@ -21,27 +21,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``random_spec_s2``
-     - Stops at cycle 3751 in the assertion ``a_reader_flush`` of
-       ``ncv_mem_ldold`` (old destination reader misses a flush), one cycle
-       after a kill by tag that discarded a wrong-path ``vlseg8e64.v`` (vl
-       7, SEW 8, LMUL 1/8) and took a dispatch in the same cycle. A kill-all
-       at cycle 3701 had discarded every instruction in flight. This was not
-       traced.
-   * - ``random_spec_s17``
-     - Stops at cycle 1721 in the assertion ``a_rows_in_ring`` of
-       ``ncv_mem_readout`` (load rows over-allocated). A kill-all at cycle
-       1596 and kills by tag at cycles 1614, 1630 and 1689 came before it.
-       This was not traced.
-   * - ``random_spec_s47``
-     - Stops at cycle 1414 in the assertion ``a_hdr_room`` of
-       ``ncv_mem_ldtable`` (load header pushed into a full table), after
-       kills by tag at cycles 1389 and 1405. This was not traced.
-   * - ``random_spec_s111``
-     - Stops at cycle 2753 in the assertion ``a_old_in_order`` of
-       ``ncv_mem_readout`` (old destination beat of another load). Kill-alls
-       at cycles 2327 and 2526 and a kill by tag at cycle 2569 came before
-       it. This was not traced.
 
 2 Features not yet verified
 ===========================
@@ -92,7 +71,7 @@ Of the 2,400 runs, 22 failed: 7 of ``random_spec``, 14 of
 ``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The other 27
 tests passed all 80 runs. The following table groups the failures by their
 first message. The smallest failing seed of each signature is kept in the
-suite, and those that still fail are listed in section 1.
+suite.
 
 .. list-table:: Repeated seed sweep, failure signatures
    :header-rows: 1
@@ -141,22 +120,35 @@ now skips the eight such pairs.
 The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
 240 of ``random_spec`` were run with it and, on the same RTL, with the
 previous host model, which never committed in the cycle of a resolve. 20
-seeds fail with the present model and 23 with the previous one. Every
-failure but one is one of four memory read-out assertions (``a_hdr_room``,
-``a_rows_in_ring``, ``a_old_in_order`` and ``a_old_read_written``), and each
-of the four occurs with both models. The remaining failure (seed 5 with the previous model) is the ROB
-assertion that a write-back named an entry outside its window. A probe of
-the register file write ports showed the load write port writing p4 with
-ROB id 29 at cycle 1085, 30 cycles after that id (a ``vsm.v``, which
-writes no register) was committed. By then p4 belonged to a younger
-instruction, so the fault corrupts a register and is not confined to the
-ROB check. Seeds 22, 42, 93 and 113 of this run and seeds 200, 209, 217
-and 255 of the repeated sweep stay in the suite, and all eight pass on
-commit 7371147, whose RTL is that of main commit 8a1e5ef. On the same RTL,
-seeds 1 to 120 were run once more, and seven failed: seeds 2 and 78 at
-``a_reader_flush``, seed 17 at ``a_rows_in_ring``, seeds 47, 101 and 118 at
-``a_hdr_room`` and seed 111 at ``a_old_in_order``. The smallest seed of each
-assertion is listed in section 1.
+seeds failed with the present model and 23 with the previous one. Every
+failure but one was one of the four memory read-out assertions above, and
+each of the four occurred with both models. The remaining failure (seed 5
+with the previous model) was the ROB assertion that a write-back named an
+entry outside its window. A probe of the register file write ports showed
+the load write port writing p4 with ROB id 29 at cycle 1085, 30 cycles after
+that id (a ``vsm.v``, which writes no register) was committed. By then p4
+belonged to a younger instruction, so the fault corrupted a register.
+
+One fault of the load table was found and fixed. A flush set the table
+count to the distance from the head to the oldest flushed load, and that
+distance was subtracted at the width of the count rather than of the slot
+index. When the oldest flushed load sat in a slot below the head, past the
+end of the ring, the count came out 32 too high, and the read-out went on to
+drain stale entries whose rows, old destination registers and ROB IDs
+belonged to loads that had left the table. The distance is now taken modulo
+the table depth. The unit test ``flush_ring_wrap`` flushes a load past the
+end of the ring from every head slot, and it stops in ``a_rows_in_ring``
+without the fix.
+
+The seeds once listed in section 1 for these assertions were not traced.
+On main commit 8a1e5ef, just before the fix, each of them already passed
+with the cycle count it has after the fix, and the change that moved them
+was not looked for. Seeds 1 to 120 of ``random_spec`` were then run on that
+commit, and 7 failed (2, 17, 47, 78, 101, 111 and 118, seed 2 being a row of
+the suite) in ``a_hdr_room``, ``a_rows_in_ring``, ``a_old_in_order`` and the
+reader assertion ``a_reader_flush``. With the fix, seeds 1 to 279 pass with
+the present host model and seeds 1 to 240 with the previous one, so every
+seed named in this section passes, seed 5 included.
 
 The last seed of ``reset_traffic_stores`` with no read at its reset (seed
 68) stalled in the harness, not in the unit. The test holds a branch open
