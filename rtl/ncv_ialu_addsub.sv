@@ -35,7 +35,9 @@ module ncv_ialu_addsub #(
   // --------------------------------------------------------------------------
 
   for (genvar u = 0; u < Units; u++) begin : gen_slot
-    assign split[u]                  = (u & ((1 << size_i) - 1)) == 0;
+    localparam logic [3:0] SplitBySize = {u % 8 == 0, u % 4 == 0, u % 2 == 0, 1'b1};
+
+    assign split[u]                  = SplitBySize[size_i];
     assign slot_a[u]                 = split[u] ? carry_i[u] : 1'b1;
     assign slot_b[u]                 = split[u] ? carry_i[u] : 1'b0;
 

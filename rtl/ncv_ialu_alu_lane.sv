@@ -156,7 +156,7 @@ module ncv_ialu_alu_lane
       ALU_MSBC: alu_mask_o = top_byte_to_element(~add_carry_out, alu_ctrl_i.size);
       default:  alu_mask_o = '0;
     endcase
-    alu_mask_o = alu_mask_o & lane_flags_t'((1 << (WordBytes >> alu_ctrl_i.size)) - 1);
+    alu_mask_o = alu_mask_o & element_slots(alu_ctrl_i.size);
   end
 
   // --------------------------------------------------------------------------
@@ -276,10 +276,13 @@ module ncv_ialu_alu_lane
   end
 
   // Stage 1 results
+  lane_flags_t fix_top_bytes;
   lane_word_t  stage1_value;
   lane_flags_t stage1_guard;
   lane_flags_t stage1_sticky;
   lane_flags_t stage1_overflow;
+
+  assign fix_top_bytes = element_top_bytes(fix_ctrl_i.size);
 
   always_comb begin
     stage1_value    = fix_sum;
@@ -300,17 +303,10 @@ module ncv_ialu_alu_lane
         // One-bit right shift of the (size + 1)-bit sum
         for (int unsigned u = 0; u < WordBytes; u++) begin
           stage1_value[8*u+:7] = fix_sum[8*u+1+:7];
-          if ((u & 32'(byte_index_mask(
-                  fix_ctrl_i.size
-              ))) == 32'(byte_index_mask(
-                  fix_ctrl_i.size
-              ))) begin
-            stage1_value[8*u+7] = fix_top_bit[u];
-          end else begin
-            stage1_value[8*u+7] = fix_sum[(8*u+8)%WordBits];
-          end
-          stage1_guard[u] = fix_sum[8*(u&~32'(byte_index_mask(fix_ctrl_i.size)))];
+          if (fix_top_bytes[u]) stage1_value[8*u+7] = fix_top_bit[u];
+          else stage1_value[8*u+7] = fix_sum[(8*u+8)%WordBits];
         end
+        stage1_guard = element_lsb(fix_sum, fix_ctrl_i.size);
       end
       default: begin
         stage1_value  = fix_shifted;
@@ -356,10 +352,9 @@ module ncv_ialu_alu_lane
   lane_word_t  rounded;
   lane_flags_t rounded_carry_unused;
 
+  assign round_lsb = element_lsb(stage2_value_q, stage2_ctrl_q.size);
+
   always_comb begin
-    for (int unsigned u = 0; u < WordBytes; u++) begin
-      round_lsb[u] = stage2_value_q[8*(u&~32'(byte_index_mask(stage2_ctrl_q.size)))];
-    end
     unique case (stage2_ctrl_q.vxrm)
       VXRM_RNU: round_up = stage2_guard_q;
       VXRM_RNE: round_up = stage2_guard_q & (stage2_sticky_q | round_lsb);
@@ -390,15 +385,35 @@ module ncv_ialu_alu_lane
   lane_word_t  saturated;
   lane_flags_t saturate;
 
+  // Element top bit, narrow sign bit, bits below the narrow sign and the
+  // upper half of every element
   always_comb begin
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      int unsigned local_index;
-      local_index        = i & ((8 << stage2_ctrl_q.size) - 1);
-      top_mask[i]        = local_index == (8 << stage2_ctrl_q.size) - 1;
-      narrow_top_mask[i] = local_index == (4 << stage2_ctrl_q.size) - 1;
-      narrow_low_mask[i] = local_index < (4 << stage2_ctrl_q.size) - 1;
-      upper_mask[i]      = local_index >= (4 << stage2_ctrl_q.size);
-    end
+    unique case (stage2_ctrl_q.size)
+      ELEM_8: begin
+        top_mask        = {8{8'h80}};
+        narrow_top_mask = {8{8'h08}};
+        narrow_low_mask = {8{8'h07}};
+        upper_mask      = {8{8'hf0}};
+      end
+      ELEM_16: begin
+        top_mask        = {4{16'h8000}};
+        narrow_top_mask = {4{16'h0080}};
+        narrow_low_mask = {4{16'h007f}};
+        upper_mask      = {4{16'hff00}};
+      end
+      ELEM_32: begin
+        top_mask        = {2{32'h8000_0000}};
+        narrow_top_mask = {2{32'h0000_8000}};
+        narrow_low_mask = {2{32'h0000_7fff}};
+        upper_mask      = {2{32'hffff_0000}};
+      end
+      default: begin
+        top_mask        = 64'h8000_0000_0000_0000;
+        narrow_top_mask = 64'h0000_0000_8000_0000;
+        narrow_low_mask = 64'h0000_0000_7fff_ffff;
+        upper_mask      = 64'hffff_ffff_0000_0000;
+      end
+    endcase
   end
 
   // A signed narrow value fits when its upper half and narrow sign agree
@@ -408,11 +423,11 @@ module ncv_ialu_alu_lane
     lane_flags_t byte_zeros;
     lane_flags_t byte_upper_zero;
     sign_region = upper_mask | narrow_top_mask;
+    result_sign = element_msb(rounded, stage2_ctrl_q.size);
     for (int unsigned u = 0; u < WordBytes; u++) begin
       byte_ones[u]       = (rounded[8*u+:8] | ~sign_region[8*u+:8]) == 8'hff;
       byte_zeros[u]      = (rounded[8*u+:8] & sign_region[8*u+:8]) == 8'h00;
       byte_upper_zero[u] = (rounded[8*u+:8] & upper_mask[8*u+:8]) == 8'h00;
-      result_sign[u]     = rounded[8*(u|32'(byte_index_mask(stage2_ctrl_q.size)))+7];
     end
     unique case (stage2_ctrl_q.op)
       FIX_NCLIP:

@@ -197,12 +197,13 @@ module ncv_ialu_alu_pipe
   lane_mask_t                 src_poison;
   alu_meta_t                  meta_in;
 
+  assign lane_mask = split_lanes(beat_q.mask, work_eew);
+
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
       lane_src2[l] = part_select(beat_q.vs2, src2_factor, beat_q.egrp[2:0], 2'(l));
       lane_src1[l] = ctrl.use_scalar ? replicate(ctrl.scalar, ctrl.sew) :
           part_select(beat_q.vs1, src1_factor, beat_q.egrp[2:0], 2'(l));
-      lane_mask[l] = lane_flags_t'(beat_q.mask >> (l * (WordBytes >> work_eew)));
       src_poison[l] = beat_q.vs2_poison[part_lane(src2_factor, beat_q.egrp[2:0], 2'(l))] ||
           (!ctrl.use_scalar && beat_q.vs1_poison[part_lane(src1_factor, beat_q.egrp[2:0], 2'(l))]);
     end
@@ -323,33 +324,22 @@ module ncv_ialu_alu_pipe
   lane_word_t   [NumLanes-1:0] post_result;
   group_flags_t                post_bits;
   group_flags_t                post_saturate;
-  logic         [         3:0] lanes_elems;
 
   always_comb begin
     post          = fix_valid_q ? fix_meta_q : meta_in;
     post_result   = fix_valid_q ? fix_result : alu_result;
-    lanes_elems   = 4'(WordBytes >> post.work_eew);
-    post_bits     = '0;
-    post_saturate = '0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      for (int unsigned k = 0; k < WordBytes; k++) begin
-        if (k < 32'(lanes_elems)) begin
-          post_bits[l*lanes_elems+k]     = alu_mask_bits[l][k];
-          post_saturate[l*lanes_elems+k] = fix_valid_q && fix_saturate[l][k];
-        end
-      end
-    end
+    post_bits     = join_lanes(alu_mask_bits, post.work_eew);
+    post_saturate = fix_valid_q ? join_lanes(fix_saturate, post.work_eew) : '0;
   end
 
   // Compute lanes with at least one element written
-  lane_mask_t lane_written;
+  lane_elems_t lane_take_new;
+  lane_mask_t  lane_written;
+
+  assign lane_take_new = split_lanes(post.policy.take_new, post.work_eew);
 
   always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      group_flags_t lane_elems;
-      lane_elems      = group_flags_t'(((33'(1) << lanes_elems) - 1) << (l * lanes_elems));
-      lane_written[l] = |(post.policy.take_new & lane_elems);
-    end
+    for (int unsigned l = 0; l < NumLanes; l++) lane_written[l] = |lane_take_new[l];
   end
 
   logic [BeatBytes-1:0] new_bytes;

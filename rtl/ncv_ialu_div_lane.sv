@@ -155,7 +155,12 @@ module ncv_ialu_div_lane
     signed_value = negate_q ? -magnitude : magnitude;
     placed_value = signed_value << ({3'b000, element_q} << (3 + ctrl_q.size));
     for (int unsigned i = 0; i < WordBits; i++) begin
-      element_mask[i] = (i >> (3 + ctrl_q.size)) == 32'(element_q);
+      unique case (ctrl_q.size)
+        ELEM_8:  element_mask[i] = element_q == 3'(i / 8);
+        ELEM_16: element_mask[i] = element_q == 3'(i / 16);
+        ELEM_32: element_mask[i] = element_q == 3'(i / 32);
+        default: element_mask[i] = element_q == 3'd0;
+      endcase
     end
   end
 
@@ -190,7 +195,7 @@ module ncv_ialu_div_lane
       state_q <= state_d;
       if (state_q == DivIdle && in_valid_i) begin
         ctrl_q    <= ctrl_i;
-        pending_q <= active_i & lane_flags_t'((1 << (WordBytes >> ctrl_i.size)) - 1);
+        pending_q <= active_i & element_slots(ctrl_i.size);
       end
       if (state_q == DivFinish) pending_q[element_q] <= 1'b0;
       if (state_q == DivIterate) count_q <= count_q - 5'd1;

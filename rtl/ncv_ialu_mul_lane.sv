@@ -19,8 +19,10 @@ module ncv_ialu_mul_lane
 
   localparam int unsigned ProductBits = 2 * WordBits;
   localparam int unsigned Rows = WordBits + 4;
+  localparam int unsigned Sizes = 4;
 
   typedef logic [ProductBits-1:0] product_t;
+  typedef lane_word_t [Sizes-1:0] size_words_t;
 
   function automatic int unsigned rows_after(int unsigned rows);
     return (rows / 3) * 2 + rows % 3;
@@ -43,86 +45,133 @@ module ncv_ialu_mul_lane
   localparam int unsigned Levels = tree_levels();
 
   // --------------------------------------------------------------------------
+  // Element layout
+  // --------------------------------------------------------------------------
+
+  // Element k of a lane word owns product field k, twice as wide, and sits
+  // in its low or high half
+  localparam int unsigned LowHalf = 0;
+  localparam int unsigned HighHalf = 1;
+
+  function automatic product_t to_field(lane_word_t value, elem_size_e size, int unsigned half);
+    product_t field;
+    field = '0;
+    for (int unsigned s = 0; s < Sizes; s++) begin
+      int unsigned width;
+      width = 8 << s;
+      if (size == elem_size_e'(s)) begin
+        for (int unsigned i = 0; i < WordBits; i++) begin
+          field[i+(i&~(width-1))+half*width] = value[i];
+        end
+      end
+    end
+    return field;
+  endfunction
+
+  function automatic lane_word_t from_field(product_t field, elem_size_e size, int unsigned half);
+    lane_word_t value;
+    value = '0;
+    for (int unsigned s = 0; s < Sizes; s++) begin
+      int unsigned width;
+      width = 8 << s;
+      if (size == elem_size_e'(s)) begin
+        for (int unsigned i = 0; i < WordBits; i++) begin
+          value[i] = field[i+(i&~(width-1))+half*width];
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic lane_word_t element_lsbs(elem_size_e size);
+    unique case (size)
+      ELEM_8:  return {8{8'h01}};
+      ELEM_16: return {4{16'h0001}};
+      ELEM_32: return {2{32'h0000_0001}};
+      default: return 64'h1;
+    endcase
+  endfunction
+
+  // Sign bit of each element copied over the element
+  function automatic lane_word_t element_signs(lane_word_t value, elem_size_e size);
+    lane_word_t signs;
+    unique case (size)
+      ELEM_8:  for (int unsigned i = 0; i < WordBits; i++) signs[i] = value[i|7];
+      ELEM_16: for (int unsigned i = 0; i < WordBits; i++) signs[i] = value[i|15];
+      ELEM_32: for (int unsigned i = 0; i < WordBits; i++) signs[i] = value[i|31];
+      default: signs = {WordBits{value[WordBits-1]}};
+    endcase
+    return signs;
+  endfunction
+
+  // Bits of a lane word in the same element as the given bit, per size
+  function automatic size_words_t element_windows(int unsigned bit_index);
+    size_words_t windows;
+    for (int unsigned s = 0; s < Sizes; s++) begin
+      int unsigned width;
+      width      = 8 << s;
+      windows[s] = ({WordBits{1'b1}} >> (WordBits - width)) << (bit_index & ~(width - 1));
+    end
+    return windows;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Operands
   // --------------------------------------------------------------------------
 
   // Widening sources sit in the low half, so the upper half is cleared
-  lane_word_t  operand_a;
-  lane_word_t  operand_b;
-  lane_word_t  element_bits;
-  product_t    field_start;
-  int unsigned element_width;
+  lane_word_t operand_a;
+  lane_word_t operand_b;
+  product_t   field_start;
 
-  lane_word_t  element_ones;
-
-  assign element_width = 8 << ctrl_i.size;
-  assign element_ones  = {WordBits{1'b1}} >> (WordBits - element_width);
-  assign operand_a     = ctrl_i.widen ? {32'h0, a_i[31:0]} : a_i;
-  assign operand_b     = ctrl_i.widen ? {32'h0, b_i[31:0]} : b_i;
-
-  always_comb begin
-    for (int unsigned i = 0; i < ProductBits; i++) begin
-      field_start[i] = (i & (2 * element_width - 1)) == 0;
-    end
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      element_bits[i] = (i & (element_width - 1)) == 0;
-    end
-  end
+  assign operand_a   = ctrl_i.widen ? {32'h0, a_i[31:0]} : a_i;
+  assign operand_b   = ctrl_i.widen ? {32'h0, b_i[31:0]} : b_i;
+  assign field_start = to_field(element_lsbs(ctrl_i.size), ctrl_i.size, LowHalf);
 
   // --------------------------------------------------------------------------
   // Partial products and signed corrections
   // --------------------------------------------------------------------------
 
+  product_t [Rows-1:0] rows;
+
+  // Row j is bit j of b times the element of a at the same place
+  for (genvar j = 0; j < WordBits; j++) begin : gen_row
+    localparam size_words_t Window = element_windows(j);
+
+    lane_word_t partner;
+
+    assign partner = operand_a & Window[ctrl_i.size] & {WordBits{operand_b[j]}};
+    assign rows[j] = product_t'(partner) << j;
+  end
+
   // A signed source is its unsigned value less 2^w times its sign, so the
   // upper half of each product field gets minus the other source for every
   // negative source. Both corrections enter inverted, and one constant row
   // adds the two ones that complete the negations.
-  product_t [Rows-1:0] rows;
+  lane_word_t correct_a;
+  lane_word_t correct_b;
+
+  assign correct_a = {WordBits{ctrl_i.a_signed}} & element_signs(
+      operand_a, ctrl_i.size
+  ) & operand_b;
+  assign correct_b = {WordBits{ctrl_i.b_signed}} & element_signs(
+      operand_b, ctrl_i.size
+  ) & operand_a;
+
+  assign rows[WordBits] = to_field(~correct_a, ctrl_i.size, HighHalf);
+  assign rows[WordBits+1] = to_field(~correct_b, ctrl_i.size, HighHalf);
+  assign rows[WordBits+2] = to_field(element_lsbs(ctrl_i.size), ctrl_i.size, HighHalf) << 1;
+
+  // Accumulator, inverted for the negated forms
+  product_t addend;
 
   always_comb begin
-    lane_word_t a_sign_bits;
-    lane_word_t b_sign_bits;
-    lane_word_t correct_a;
-    lane_word_t correct_b;
-    product_t   addend;
-    lane_word_t row_bits;
-
-    for (int unsigned j = 0; j < WordBits; j++) begin
-      row_bits = operand_a & (element_ones << (j & ~(element_width - 1))) &
-                 {WordBits{operand_b[j]}};
-      rows[j] = product_t'(row_bits) << j;
-    end
-
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      a_sign_bits[i] = ctrl_i.a_signed & operand_a[6'(i|(element_width-1))];
-      b_sign_bits[i] = ctrl_i.b_signed & operand_b[6'(i|(element_width-1))];
-    end
-    correct_a = a_sign_bits & operand_b;
-    correct_b = b_sign_bits & operand_a;
-
-    rows[WordBits] = '0;
-    rows[WordBits+1] = '0;
-    rows[WordBits+2] = '0;
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      int unsigned field_bit;
-      field_bit = 2 * (i & ~(element_width - 1)) + element_width + (i & (element_width - 1));
-      rows[WordBits][field_bit] = ~correct_a[i];
-      rows[WordBits+1][field_bit] = ~correct_b[i];
-      if (element_bits[i]) rows[WordBits+2][field_bit+1] = 1'b1;
-    end
-
-    // Accumulator, inverted for the negated forms
-    addend = '0;
-    if (ctrl_i.widen) begin
-      addend[WordBits-1:0] = addend_i;
-    end else begin
-      for (int unsigned i = 0; i < WordBits; i++) begin
-        addend[2*(i&~(element_width-1))+(i&(element_width-1))] = addend_i[i];
-      end
-    end
     if (!ctrl_i.accumulate) addend = '0;
-    rows[WordBits+3] = ctrl_i.negate ? ~addend : addend;
+    else if (ctrl_i.widen) addend = product_t'(addend_i);
+    else addend = to_field(addend_i, ctrl_i.size, LowHalf);
   end
+
+  assign rows[WordBits+3] = ctrl_i.negate ? ~addend : addend;
 
   // --------------------------------------------------------------------------
   // Carry-save tree
@@ -166,16 +215,22 @@ module ncv_ialu_mul_lane
   // Stage 1 register
   // --------------------------------------------------------------------------
 
+  // Top byte of each element holds 0x80 in the minimum value, the others 0x00
+  lane_flags_t top_bytes;
   lane_flags_t byte_min_a;
   lane_flags_t byte_min_b;
   lane_flags_t both_min;
 
   always_comb begin
+    unique case (ctrl_i.size)
+      ELEM_8:  top_bytes = 8'hff;
+      ELEM_16: top_bytes = 8'haa;
+      ELEM_32: top_bytes = 8'h88;
+      default: top_bytes = 8'h80;
+    endcase
     for (int unsigned u = 0; u < WordBytes; u++) begin
-      logic top_byte;
-      top_byte      = (u & 32'(byte_index_mask(ctrl_i.size))) == 32'(byte_index_mask(ctrl_i.size));
-      byte_min_a[u] = operand_a[8*u+:8] == (top_byte ? 8'h80 : 8'h00);
-      byte_min_b[u] = operand_b[8*u+:8] == (top_byte ? 8'h80 : 8'h00);
+      byte_min_a[u] = operand_a[8*u+:8] == {top_bytes[u], 7'h00};
+      byte_min_b[u] = operand_b[8*u+:8] == {top_bytes[u], 7'h00};
     end
     both_min = element_and(byte_min_a, ctrl_i.size) & element_and(byte_min_b, ctrl_i.size);
   end
@@ -234,8 +289,8 @@ module ncv_ialu_mul_lane
   );
 
   output_ctrl_t stage3_ctrl_q;
-  product_t    stage3_product_q;
-  lane_flags_t stage3_both_min_q;
+  product_t     stage3_product_q;
+  lane_flags_t  stage3_both_min_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,47 +311,44 @@ module ncv_ialu_mul_lane
   // Stage 3: element select, rounding and saturation
   // --------------------------------------------------------------------------
 
-  lane_word_t  low_part;
-  lane_word_t  high_part;
-  lane_word_t  frac_part;
-  lane_flags_t frac_guard;
-  lane_flags_t frac_sticky;
+  lane_word_t low_part;
+  lane_word_t high_part;
+  lane_word_t frac_part;
 
-  always_comb begin
-    int unsigned width;
-    width       = 8 << stage3_ctrl_q.size;
-    frac_guard  = '0;
-    frac_sticky = '0;
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      int unsigned base;
-      int unsigned offset;
-      base         = 2 * (i & ~(width - 1));
-      offset       = i & (width - 1);
-      low_part[i]  = stage3_product_q[base+offset];
-      high_part[i] = stage3_product_q[base+width+offset];
-      frac_part[i] = stage3_product_q[base+width-1+offset];
-    end
-    for (int unsigned u = 0; u < WordBytes; u++) begin
-      int unsigned base;
-      lane_word_t  low_ones;
-      product_t    below_guard;
-      base           = 2 * ((8 * u) & ~(width - 1));
-      low_ones       = {WordBits{1'b1}} >> (WordBits + 2 - width);
-      below_guard    = product_t'(low_ones) << base;
-      frac_guard[u]  = stage3_product_q[base+width-2];
-      frac_sticky[u] = |(stage3_product_q & below_guard);
+  // The vsmul fraction starts one bit below the high half
+  assign low_part  = from_field(stage3_product_q, stage3_ctrl_q.size, LowHalf);
+  assign high_part = from_field(stage3_product_q, stage3_ctrl_q.size, HighHalf);
+  assign frac_part = from_field(stage3_product_q << 1, stage3_ctrl_q.size, HighHalf);
+
+  // Guard, sticky and fraction LSB of the element that holds each byte
+  lane_flags_t [Sizes-1:0] size_guard;
+  lane_flags_t [Sizes-1:0] size_sticky;
+  lane_flags_t [Sizes-1:0] size_lsb;
+
+  for (genvar s = 0; s < Sizes; s++) begin : gen_round_size
+    localparam int unsigned Width = 8 << s;
+
+    for (genvar u = 0; u < WordBytes; u++) begin : gen_byte
+      localparam int unsigned Base = 2 * ((8 * u) & ~(Width - 1));
+
+      assign size_guard[s][u]  = stage3_product_q[Base+Width-2];
+      assign size_sticky[s][u] = |stage3_product_q[Base+:Width-2];
+      assign size_lsb[s][u]    = stage3_product_q[Base+Width-1];
     end
   end
 
+  lane_flags_t frac_guard;
+  lane_flags_t frac_sticky;
   lane_flags_t round_lsb;
   lane_flags_t round_up;
   lane_word_t  rounded;
   lane_flags_t rounded_carry_unused;
 
+  assign frac_guard  = size_guard[stage3_ctrl_q.size];
+  assign frac_sticky = size_sticky[stage3_ctrl_q.size];
+  assign round_lsb   = size_lsb[stage3_ctrl_q.size];
+
   always_comb begin
-    for (int unsigned u = 0; u < WordBytes; u++) begin
-      round_lsb[u] = frac_part[8*(u&~32'(byte_index_mask(stage3_ctrl_q.size)))];
-    end
     unique case (stage3_ctrl_q.vxrm)
       VXRM_RNU: round_up = frac_guard;
       VXRM_RNE: round_up = frac_guard & (frac_sticky | round_lsb);
@@ -322,9 +374,12 @@ module ncv_ialu_mul_lane
   lane_word_t  max_positive;
 
   always_comb begin
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      max_positive[i] = (i & ((8 << stage3_ctrl_q.size) - 1)) != (8 << stage3_ctrl_q.size) - 1;
-    end
+    unique case (stage3_ctrl_q.size)
+      ELEM_8:  max_positive = {8{8'h7f}};
+      ELEM_16: max_positive = {4{16'h7fff}};
+      ELEM_32: max_positive = {2{32'h7fff_ffff}};
+      default: max_positive = 64'h7fff_ffff_ffff_ffff;
+    endcase
     saturate = stage3_ctrl_q.part == MUL_FRAC ? stage3_both_min_q : '0;
   end
 

@@ -138,6 +138,8 @@ module ncv_ialu_mul_pipe
       ctrl.vma
   );
 
+  assign lane_active = split_lanes(policy.take_new, work_eew);
+
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
       lane_a[l] = vd_multiplicand ? beat_i.vd[64*l+:64] :
@@ -145,7 +147,6 @@ module ncv_ialu_mul_pipe
       lane_b[l] = ctrl.use_scalar ? replicate(ctrl.scalar, ctrl.sew) :
           part_select(beat_i.vs1, src_factor, beat_i.egrp[2:0], 2'(l));
       lane_addend[l] = vd_multiplicand ? beat_i.vs2[64*l+:64] : beat_i.vd[64*l+:64];
-      lane_active[l] = lane_flags_t'(policy.take_new >> (l * (WordBytes >> work_eew)));
       src_poison[l] = (vd_multiplicand ? beat_i.vd_poison[l] :
                        beat_i.vs2_poison[part_lane(src_factor, beat_i.egrp[2:0], 2'(l))]) ||
           (!ctrl.use_scalar && beat_i.vs1_poison[part_lane(src_factor, beat_i.egrp[2:0], 2'(l))]) ||
@@ -287,16 +288,9 @@ module ncv_ialu_mul_pipe
   assign post_fire = mul_fire || div_fire;
 
   always_comb begin
-    logic [3:0] lanes_elems;
-    post          = mul_fire ? stage_meta_q[MulStages-1] : div_meta_q;
-    post_result   = mul_fire ? mul_result : div_result;
-    lanes_elems   = 4'(WordBytes >> post.work_eew);
-    post_saturate = '0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      for (int unsigned k = 0; k < WordBytes; k++) begin
-        if (k < 32'(lanes_elems)) post_saturate[l*lanes_elems+k] = mul_fire && mul_saturate[l][k];
-      end
-    end
+    post = mul_fire ? stage_meta_q[MulStages-1] : div_meta_q;
+    post_result = mul_fire ? mul_result : div_result;
+    post_saturate = mul_fire ? join_lanes(mul_saturate, post.work_eew) : '0;
     push = '0;
     push.rob_id = post.rob_id;
     push.preg = post.dest_preg;

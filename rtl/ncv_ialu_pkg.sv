@@ -149,22 +149,63 @@ package ncv_ialu_pkg;
   // Helpers
   // --------------------------------------------------------------------------
 
-  // Bytes per element minus one, as a mask of the in-element byte index
-  function automatic logic [2:0] byte_index_mask(elem_size_e size);
-    return 3'((1 << size) - 1);
+  // Bytes that hold the top of their element
+  function automatic lane_flags_t element_top_bytes(elem_size_e size);
+    unique case (size)
+      ELEM_8:  return 8'hff;
+      ELEM_16: return 8'haa;
+      ELEM_32: return 8'h88;
+      default: return 8'h80;
+    endcase
+  endfunction
+
+  // One flag per element of the lane, indexed by element
+  function automatic lane_flags_t element_slots(elem_size_e size);
+    unique case (size)
+      ELEM_8:  return 8'hff;
+      ELEM_16: return 8'h0f;
+      ELEM_32: return 8'h03;
+      default: return 8'h01;
+    endcase
+  endfunction
+
+  // Top bit of the element that holds each byte
+  function automatic lane_flags_t element_msb(lane_word_t value, elem_size_e size);
+    lane_flags_t result;
+    for (int unsigned u = 0; u < WordBytes; u++) begin
+      unique case (size)
+        ELEM_8:  result[u] = value[8*u+7];
+        ELEM_16: result[u] = value[8*(u|1)+7];
+        ELEM_32: result[u] = value[8*(u|3)+7];
+        default: result[u] = value[WordBits-1];
+      endcase
+    end
+    return result;
+  endfunction
+
+  // Bottom bit of the element that holds each byte
+  function automatic lane_flags_t element_lsb(lane_word_t value, elem_size_e size);
+    lane_flags_t result;
+    for (int unsigned u = 0; u < WordBytes; u++) begin
+      unique case (size)
+        ELEM_8:  result[u] = value[8*u];
+        ELEM_16: result[u] = value[8*(u&~1)];
+        ELEM_32: result[u] = value[8*(u&~3)];
+        default: result[u] = value[0];
+      endcase
+    end
+    return result;
   endfunction
 
   // OR of each element's byte flags, copied to every byte of the element
   function automatic lane_flags_t element_or(lane_flags_t flags, elem_size_e size);
     lane_flags_t result;
-    for (int unsigned i = 0; i < WordBytes; i++) begin
-      result[i] = 1'b0;
-      for (int unsigned j = 0; j < WordBytes; j++) begin
-        if ((i & ~32'(byte_index_mask(size))) == (j & ~32'(byte_index_mask(size)))) begin
-          result[i] = result[i] | flags[j];
-        end
-      end
-    end
+    unique case (size)
+      ELEM_8:  result = flags;
+      ELEM_16: for (int unsigned k = 0; k < 4; k++) result[2*k+:2] = {2{|flags[2*k+:2]}};
+      ELEM_32: for (int unsigned k = 0; k < 2; k++) result[4*k+:4] = {4{|flags[4*k+:4]}};
+      default: result = {WordBytes{|flags}};
+    endcase
     return result;
   endfunction
 
@@ -175,23 +216,22 @@ package ncv_ialu_pkg;
 
   // Flag of each element's top byte, indexed by element
   function automatic lane_flags_t top_byte_to_element(lane_flags_t flags, elem_size_e size);
-    lane_flags_t result;
-    result = '0;
-    for (int unsigned k = 0; k < WordBytes; k++) begin
-      if (k < (WordBytes >> size)) begin
-        result[k] = flags[((k+1)<<size)-1];
-      end
-    end
-    return result;
+    unique case (size)
+      ELEM_8:  return flags;
+      ELEM_16: return {4'h0, flags[7], flags[5], flags[3], flags[1]};
+      ELEM_32: return {6'h00, flags[7], flags[3]};
+      default: return {7'h00, flags[7]};
+    endcase
   endfunction
 
   // Element-indexed flags copied to every byte of their element
   function automatic lane_flags_t element_to_bytes(lane_flags_t flags, elem_size_e size);
-    lane_flags_t result;
-    for (int unsigned i = 0; i < WordBytes; i++) begin
-      result[i] = flags[i>>size];
-    end
-    return result;
+    unique case (size)
+      ELEM_8:  return flags;
+      ELEM_16: return {{2{flags[3]}}, {2{flags[2]}}, {2{flags[1]}}, {2{flags[0]}}};
+      ELEM_32: return {{4{flags[1]}}, {4{flags[0]}}};
+      default: return {WordBytes{flags[0]}};
+    endcase
   endfunction
 
   // Byte flags widened to a bit mask
@@ -288,8 +328,47 @@ package ncv_ialu_pkg;
   // Element flags of a group widened to its bytes at the given EEW
   function automatic logic [BeatBytes-1:0] group_bytes(group_flags_t flags, eew_e eew);
     logic [BeatBytes-1:0] bytes;
-    for (int unsigned b = 0; b < BeatBytes; b++) bytes[b] = flags[b>>eew];
+    for (int unsigned b = 0; b < BeatBytes; b++) begin
+      unique case (eew)
+        Ew8:     bytes[b] = flags[b];
+        Ew16:    bytes[b] = flags[b/2];
+        Ew32:    bytes[b] = flags[b/4];
+        default: bytes[b] = flags[b/8];
+      endcase
+    end
     return bytes;
+  endfunction
+
+  typedef lane_flags_t [NumLanes-1:0] lane_elems_t;
+
+  // Element flags of a group split over the lanes, each lane from element 0
+  function automatic lane_elems_t split_lanes(group_flags_t flags, eew_e eew);
+    lane_elems_t lanes;
+    lanes = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      unique case (eew)
+        Ew8:     lanes[l] = flags[8*l+:8];
+        Ew16:    lanes[l][3:0] = flags[4*l+:4];
+        Ew32:    lanes[l][1:0] = flags[2*l+:2];
+        default: lanes[l][0] = flags[l];
+      endcase
+    end
+    return lanes;
+  endfunction
+
+  // Element flags of every lane gathered into group order
+  function automatic group_flags_t join_lanes(lane_elems_t lanes, eew_e eew);
+    group_flags_t flags;
+    flags = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      unique case (eew)
+        Ew8:     flags[8*l+:8] = lanes[l];
+        Ew16:    flags[4*l+:4] = lanes[l][3:0];
+        Ew32:    flags[2*l+:2] = lanes[l][1:0];
+        default: flags[l] = lanes[l][0];
+      endcase
+    end
+    return flags;
   endfunction
 
   function automatic beat_t byte_bits(logic [BeatBytes-1:0] bytes);

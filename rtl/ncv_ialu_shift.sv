@@ -31,9 +31,10 @@ module ncv_ialu_shift
         ELEM_32: byte_amount[u] = {1'b0, amount_i[32*(u/4)+:5]};
         default: byte_amount[u] = amount_i[5:0];
       endcase
-      byte_sign[u] = arith_i & data_i[8*(u|32'(byte_index_mask(size_i)))+7];
     end
   end
+
+  assign byte_sign = {WordBytes{arith_i}} & element_msb(data_i, size_i);
 
   // --------------------------------------------------------------------------
   // Right shift network
@@ -112,7 +113,12 @@ module ncv_ialu_shift
       byte_sticky[u] = 1'b0;
       for (int unsigned j = 0; j < 8; j++) begin
         logic [ShiftBits:0] position;
-        position = 7'(((8 * u + j) & ((8 << size_i) - 1)) + 1);
+        unique case (size_i)
+          ELEM_8:  position = 7'(j + 1);
+          ELEM_16: position = 7'(8 * (u % 2) + j + 1);
+          ELEM_32: position = 7'(8 * (u % 4) + j + 1);
+          default: position = 7'(8 * u + j + 1);
+        endcase
         if (position == {1'b0, byte_amount[u]}) byte_guard[u] = byte_guard[u] | data_i[8*u+j];
         if (position < {1'b0, byte_amount[u]}) byte_sticky[u] = byte_sticky[u] | data_i[8*u+j];
       end
