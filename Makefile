@@ -125,7 +125,7 @@ lint:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -p " \
-	  read_slang -D SYNTHESIS --unroll-limit=100000 --top $(TOP) $(foreach f,$(RTL_LISTS) $(MACRO_LIST),-f $(f)); \
+	  read_slang -D SYNTHESIS --top $(TOP) $(foreach f,$(RTL_LISTS) $(MACRO_LIST),-f $(f)); \
 	  hierarchy -check -top $(TOP); \
 	  proc; \
 	  opt_clean; \

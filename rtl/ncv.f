@@ -32,6 +32,7 @@ rtl/ncv_ialu_addsub.sv
 rtl/ncv_ialu_shift.sv
 rtl/ncv_ialu_alu_lane.sv
 rtl/ncv_ialu_mul_lane.sv
+rtl/ncv_ialu_mul_slice.sv
 rtl/ncv_ialu_div_lane.sv
 rtl/ncv_ialu_wbq.sv
 rtl/ncv_ialu_alu_pipe.sv

@@ -3,6 +3,8 @@
 // One 64-bit lane of the integer and fixed-point ALU
 // ============================================================================
 
+// Kept whole through synthesis, so that ABC maps each lane on its own
+(* keep_hierarchy *)
 module ncv_ialu_alu_lane
   import ncv_ialu_pkg::*;
 (

@@ -3,6 +3,8 @@
 // Radix-4 iterative divider for one 64-bit lane
 // ============================================================================
 
+// Kept whole through synthesis, so that ABC maps each lane on its own
+(* keep_hierarchy *)
 module ncv_ialu_div_lane
   import ncv_ialu_pkg::*;
 (

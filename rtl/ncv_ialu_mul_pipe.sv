@@ -48,66 +48,24 @@ module ncv_ialu_mul_pipe
 
   // The shared control struct also carries fields for the FP and memory pipes
   /* verilator lint_off UNUSEDSIGNAL */
-  exec_ctrl_t       ctrl;
+  exec_ctrl_t        ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  mul_op_e          op;
-  logic             is_div;
-  logic             is_widen;
-  logic             vd_multiplicand;
-  eew_e             work_eew;
-  logic       [1:0] src_factor;
-  mul_ctrl_t        mul_ctrl;
-  div_ctrl_t        div_ctrl;
+  mul_decode_t       decode;
+  logic              is_div;
+  logic              is_widen;
+  logic              vd_multiplicand;
+  eew_e              work_eew;
+  logic        [1:0] src_factor;
+  div_ctrl_t         div_ctrl;
 
-  assign ctrl = beat_i.ctrl;
-  assign op = mul_op_e'(ctrl.op);
-  assign is_div = op inside {MulDivu, MulDiv, MulRemu, MulRem};
-  assign is_widen        = op inside {MulWmul, MulWmulu, MulWmulsu, MulWmaccu, MulWmacc, MulWmaccsu,
-                                      MulWmaccus};
-  assign vd_multiplicand = op inside {MulMadd, MulNmsub};
-  assign work_eew = is_widen ? eew_e'(ctrl.sew + 2'd1) : ctrl.sew;
-  assign src_factor = is_widen ? 2'd1 : 2'd0;
-
-  // a is vs2 (vd for vmadd and vnmsub), b is vs1 or the scalar
-  always_comb begin
-    mul_ctrl.part = MUL_LOW;
-    mul_ctrl.size = elem_size_e'(ctrl.sew);
-    mul_ctrl.a_signed = 1'b0;
-    mul_ctrl.b_signed = 1'b0;
-    mul_ctrl.widen = is_widen;
-    mul_ctrl.accumulate = op inside {MulMacc, MulNmsac, MulMadd, MulNmsub, MulWmaccu, MulWmacc,
-                                     MulWmaccsu, MulWmaccus};
-    mul_ctrl.negate = op inside {MulNmsac, MulNmsub};
-    mul_ctrl.vxrm = vxrm_e'(ctrl.vxrm);
-    unique case (op)
-      MulMulh: begin
-        mul_ctrl.part     = MUL_HIGH;
-        mul_ctrl.a_signed = 1'b1;
-        mul_ctrl.b_signed = 1'b1;
-      end
-      MulMulhu:   mul_ctrl.part = MUL_HIGH;
-      MulMulhsu: begin
-        mul_ctrl.part     = MUL_HIGH;
-        mul_ctrl.a_signed = 1'b1;
-      end
-      MulSmul: begin
-        mul_ctrl.part     = MUL_FRAC;
-        mul_ctrl.a_signed = 1'b1;
-        mul_ctrl.b_signed = 1'b1;
-      end
-      MulWmul, MulWmacc: begin
-        mul_ctrl.a_signed = 1'b1;
-        mul_ctrl.b_signed = 1'b1;
-      end
-      MulWmulsu:  mul_ctrl.a_signed = 1'b1;
-      MulWmaccsu: mul_ctrl.b_signed = 1'b1;
-      MulWmaccus: mul_ctrl.a_signed = 1'b1;
-      default:    ;
-    endcase
-    div_ctrl.size      = elem_size_e'(ctrl.sew);
-    div_ctrl.is_signed = op inside {MulDiv, MulRem};
-    div_ctrl.remainder = op inside {MulRemu, MulRem};
-  end
+  assign ctrl            = beat_i.ctrl;
+  assign decode          = mul_decode(ctrl.op, ctrl.sew, ctrl.vxrm);
+  assign is_div          = decode.is_div;
+  assign is_widen        = decode.is_widen;
+  assign vd_multiplicand = decode.vd_multiplicand;
+  assign src_factor      = decode.src_factor;
+  assign div_ctrl        = decode.div;
+  assign work_eew        = is_widen ? eew_e'(ctrl.sew + 2'd1) : ctrl.sew;
 
   // --------------------------------------------------------------------------
   // Operands and element policy
@@ -115,7 +73,6 @@ module ncv_ialu_mul_pipe
 
   lane_word_t   [NumLanes-1:0] lane_a;
   lane_word_t   [NumLanes-1:0] lane_b;
-  lane_word_t   [NumLanes-1:0] lane_addend;
   lane_flags_t  [NumLanes-1:0] lane_active;
   lane_mask_t                  src_poison;
   elem_policy_t                policy;
@@ -142,15 +99,10 @@ module ncv_ialu_mul_pipe
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      lane_a[l] = vd_multiplicand ? beat_i.vd[64*l+:64] :
-          part_select(beat_i.vs2, src_factor, beat_i.egrp[2:0], 2'(l));
-      lane_b[l] = ctrl.use_scalar ? replicate(ctrl.scalar, ctrl.sew) :
-          part_select(beat_i.vs1, src_factor, beat_i.egrp[2:0], 2'(l));
-      lane_addend[l] = vd_multiplicand ? beat_i.vs2[64*l+:64] : beat_i.vd[64*l+:64];
       src_poison[l] = (vd_multiplicand ? beat_i.vd_poison[l] :
                        beat_i.vs2_poison[part_lane(src_factor, beat_i.egrp[2:0], 2'(l))]) ||
           (!ctrl.use_scalar && beat_i.vs1_poison[part_lane(src_factor, beat_i.egrp[2:0], 2'(l))]) ||
-          (mul_ctrl.accumulate && (vd_multiplicand ? beat_i.vs2_poison[l] : beat_i.vd_poison[l]));
+          (decode.mul.accumulate && (vd_multiplicand ? beat_i.vs2_poison[l] : beat_i.vd_poison[l]));
     end
   end
 
@@ -245,16 +197,25 @@ module ncv_ialu_mul_pipe
   lane_flags_t [NumLanes-1:0] mul_saturate;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
-    ncv_ialu_mul_lane u_mul (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .enable_i  (mul_advance),
-        .ctrl_i    (mul_ctrl),
-        .a_i       (lane_a[l]),
-        .b_i       (lane_b[l]),
-        .addend_i  (lane_addend[l]),
-        .result_o  (mul_result[l]),
-        .saturate_o(mul_saturate[l])
+    ncv_ialu_mul_slice #(
+        .Lane(l)
+    ) u_mul (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .enable_i    (mul_advance),
+        .op_i        (ctrl.op),
+        .sew_i       (ctrl.sew),
+        .vxrm_i      (ctrl.vxrm),
+        .use_scalar_i(ctrl.use_scalar),
+        .scalar_i    (ctrl.scalar),
+        .egrp_i      (beat_i.egrp[2:0]),
+        .vs1_i       (beat_i.vs1),
+        .vs2_i       (beat_i.vs2),
+        .vd_i        (beat_i.vd[64*l+:64]),
+        .a_o         (lane_a[l]),
+        .b_o         (lane_b[l]),
+        .result_o    (mul_result[l]),
+        .saturate_o  (mul_saturate[l])
     );
 
     ncv_ialu_div_lane u_div (

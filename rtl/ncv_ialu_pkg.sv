@@ -146,6 +146,73 @@ package ncv_ialu_pkg;
   } div_ctrl_t;
 
   // --------------------------------------------------------------------------
+  // Multiply pipe decode
+  // --------------------------------------------------------------------------
+
+  // The source factor is 1 for widening forms, whose sources are half
+  // the width of the work EEW
+  typedef struct packed {
+    mul_ctrl_t  mul;
+    div_ctrl_t  div;
+    logic       is_div;
+    logic       is_widen;
+    logic       vd_multiplicand;
+    logic [1:0] src_factor;
+  } mul_decode_t;
+
+  // a is vs2 (vd for vmadd and vnmsub), b is vs1 or the scalar
+  function automatic mul_decode_t mul_decode(op_t code, eew_e sew, logic [1:0] vxrm);
+    mul_op_e     op;
+    mul_decode_t decode;
+    op = mul_op_e'(code);
+    decode.is_div = op inside {MulDivu, MulDiv, MulRemu, MulRem};
+    decode.is_widen        = op inside {MulWmul, MulWmulu, MulWmulsu, MulWmaccu, MulWmacc,
+                                         MulWmaccsu, MulWmaccus};
+    decode.vd_multiplicand = op inside {MulMadd, MulNmsub};
+    decode.src_factor = decode.is_widen ? 2'd1 : 2'd0;
+
+    decode.mul.part = MUL_LOW;
+    decode.mul.size = elem_size_e'(sew);
+    decode.mul.a_signed = 1'b0;
+    decode.mul.b_signed = 1'b0;
+    decode.mul.widen = decode.is_widen;
+    decode.mul.accumulate = op inside {MulMacc, MulNmsac, MulMadd, MulNmsub, MulWmaccu, MulWmacc,
+                                       MulWmaccsu, MulWmaccus};
+    decode.mul.negate = op inside {MulNmsac, MulNmsub};
+    decode.mul.vxrm = vxrm_e'(vxrm);
+    unique case (op)
+      MulMulh: begin
+        decode.mul.part     = MUL_HIGH;
+        decode.mul.a_signed = 1'b1;
+        decode.mul.b_signed = 1'b1;
+      end
+      MulMulhu:   decode.mul.part = MUL_HIGH;
+      MulMulhsu: begin
+        decode.mul.part     = MUL_HIGH;
+        decode.mul.a_signed = 1'b1;
+      end
+      MulSmul: begin
+        decode.mul.part     = MUL_FRAC;
+        decode.mul.a_signed = 1'b1;
+        decode.mul.b_signed = 1'b1;
+      end
+      MulWmul, MulWmacc: begin
+        decode.mul.a_signed = 1'b1;
+        decode.mul.b_signed = 1'b1;
+      end
+      MulWmulsu:  decode.mul.a_signed = 1'b1;
+      MulWmaccsu: decode.mul.b_signed = 1'b1;
+      MulWmaccus: decode.mul.a_signed = 1'b1;
+      default:    ;
+    endcase
+
+    decode.div.size      = elem_size_e'(sew);
+    decode.div.is_signed = op inside {MulDiv, MulRem};
+    decode.div.remainder = op inside {MulRemu, MulRem};
+    return decode;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
 

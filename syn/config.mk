@@ -55,10 +55,6 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc $(NCV_SYNTH_ARGS)
 
-# The partial-product loops of the lane multiplier run 4,096 times, past the
-# front end's default unroll limit of 4,000
-export SYNTH_SLANG_ARGS   = --unroll-limit=65536
-
 # The adder map is left empty so that ABC can restructure adders for timing
 # instead of keeping the extracted full-adder cells as fixed boxes.
 export ADDER_MAP_FILE     =

@@ -38,8 +38,8 @@ $(IALU_BUILD)/%/Vncv_ialu_%: %_test.cpp lane_common.h $(RTL)/ncv_pkg.sv $(RTL)/n
 
 UNIT_SOURCES := $(RTL)/ncv_pkg.sv $(RTL)/ncv_ialu_pkg.sv $(RTL)/ncv_ialu_addsub.sv \
                 $(RTL)/ncv_ialu_shift.sv $(RTL)/ncv_ialu_alu_lane.sv $(RTL)/ncv_ialu_mul_lane.sv \
-                $(RTL)/ncv_ialu_div_lane.sv $(RTL)/ncv_ialu_wbq.sv $(RTL)/ncv_ialu_alu_pipe.sv \
-                $(RTL)/ncv_ialu_mul_pipe.sv $(RTL)/ncv_ialu.sv ialu_tb.sv
+                $(RTL)/ncv_ialu_mul_slice.sv $(RTL)/ncv_ialu_div_lane.sv $(RTL)/ncv_ialu_wbq.sv \
+                $(RTL)/ncv_ialu_alu_pipe.sv $(RTL)/ncv_ialu_mul_pipe.sv $(RTL)/ncv_ialu.sv ialu_tb.sv
 
 .PHONY: unit
 
