@@ -197,25 +197,23 @@ module ncv_ialu_mul_pipe
   lane_flags_t [NumLanes-1:0] mul_saturate;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
-    ncv_ialu_mul_slice #(
-        .Lane(l)
-    ) u_mul (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .enable_i    (mul_advance),
-        .op_i        (ctrl.op),
-        .sew_i       (ctrl.sew),
-        .vxrm_i      (ctrl.vxrm),
-        .use_scalar_i(ctrl.use_scalar),
-        .scalar_i    (ctrl.scalar),
-        .egrp_i      (beat_i.egrp[2:0]),
-        .vs1_i       (beat_i.vs1),
-        .vs2_i       (beat_i.vs2),
-        .vd_i        (beat_i.vd[64*l+:64]),
-        .a_o         (lane_a[l]),
-        .b_o         (lane_b[l]),
-        .result_o    (mul_result[l]),
-        .saturate_o  (mul_saturate[l])
+    ncv_ialu_mul_slice u_mul (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .enable_i     (mul_advance),
+        .op_i         (ctrl.op),
+        .sew_i        (ctrl.sew),
+        .vxrm_i       (ctrl.vxrm),
+        .use_scalar_i (ctrl.use_scalar),
+        .scalar_i     (ctrl.scalar),
+        .egrp_i       (beat_i.egrp[2:0]),
+        .vs1_sources_i(lane_sources(beat_i.vs1, l)),
+        .vs2_sources_i(lane_sources(beat_i.vs2, l)),
+        .vd_i         (beat_i.vd[64*l+:64]),
+        .a_o          (lane_a[l]),
+        .b_o          (lane_b[l]),
+        .result_o     (mul_result[l]),
+        .saturate_o   (mul_saturate[l])
     );
 
     ncv_ialu_div_lane u_div (

@@ -3,17 +3,17 @@
 // Operand select and multiply lane of one lane
 // ============================================================================
 
-// Kept as a module of its own through synthesis, so that ABC maps each lane
-// alone. The operand select stays inside, because a module boundary on the
-// path from the beat port to the second stage would leave that path to area
-// recovery.
+// Kept as a module of its own through synthesis, so that ABC maps one lane
+// and the four lanes share the netlist. The operand select stays inside,
+// because a module boundary on the path from the beat port to the second
+// stage would leave that path to area recovery. The pipe hands each slice
+// the pieces of its own lane (lane_sources), which is wiring only, so the
+// slice takes no lane parameter.
 (* keep_hierarchy *)
 module ncv_ialu_mul_slice
   import ncv_pkg::*;
   import ncv_ialu_pkg::*;
-#(
-    parameter int unsigned Lane = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
@@ -25,8 +25,8 @@ module ncv_ialu_mul_slice
     input  logic             use_scalar_i,
     input  xlen_t            scalar_i,
     input  logic       [2:0] egrp_i,
-    input  beat_t            vs1_i,
-    input  beat_t            vs2_i,
+    input  beat_t            vs1_sources_i,
+    input  beat_t            vs2_sources_i,
     input  lane_word_t       vd_i,
     output lane_word_t       a_o,
     output lane_word_t       b_o,
@@ -47,13 +47,13 @@ module ncv_ialu_mul_slice
   always_comb begin
     if (decode.vd_multiplicand) begin
       a_o    = vd_i;
-      addend = vs2_i[64*Lane+:64];
+      addend = vs2_sources_i[63:0];
     end else begin
-      a_o    = part_select(vs2_i, decode.src_factor, egrp_i, 2'(Lane));
+      a_o    = lane_source_select(vs2_sources_i, decode.src_factor, egrp_i);
       addend = vd_i;
     end
     if (use_scalar_i) b_o = replicate(scalar_i, sew_i);
-    else b_o = part_select(vs1_i, decode.src_factor, egrp_i, 2'(Lane));
+    else b_o = lane_source_select(vs1_sources_i, decode.src_factor, egrp_i);
   end
 
   ncv_ialu_mul_lane u_lane (

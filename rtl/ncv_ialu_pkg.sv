@@ -371,6 +371,28 @@ package ncv_ialu_pkg;
     endcase
   endfunction
 
+  // The pieces of a beat that part_select can hand to one lane, placed so
+  // that a lane-independent select picks them (lane_source_select)
+  function automatic beat_t lane_sources(beat_t beat, int unsigned lane);
+    beat_t sources;
+    sources[63:0] = beat[64*lane+:64];
+    for (int unsigned e = 0; e < 2; e++) sources[64+32*e+:32] = beat[128*e+32*lane+:32];
+    for (int unsigned e = 0; e < 4; e++) sources[128+16*e+:16] = beat[64*e+16*lane+:16];
+    for (int unsigned e = 0; e < 8; e++) sources[192+8*e+:8] = beat[32*e+8*lane+:8];
+    return sources;
+  endfunction
+
+  // part_select of the lane whose pieces lane_sources gathered
+  function automatic lane_word_t lane_source_select(beat_t sources, logic [1:0] factor,
+                                                    logic [2:0] egrp);
+    unique case (factor)
+      2'd1:    return {32'h0, sources[64+32*egrp[0]+:32]};
+      2'd2:    return {48'h0, sources[128+16*egrp[1:0]+:16]};
+      2'd3:    return {56'h0, sources[192+8*egrp[2:0]+:8]};
+      default: return sources[63:0];
+    endcase
+  endfunction
+
   // Source lane that feeds the given lane through part_select
   function automatic logic [1:0] part_lane(logic [1:0] factor, logic [2:0] egrp, logic [1:0] lane);
     logic [4:0] position;
