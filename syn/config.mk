@@ -54,6 +54,7 @@ endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc $(NCV_SYNTH_ARGS)
+export SYNTH_SLANG_ARGS   = $(NCV_SLANG_ARGS)
 
 # The adder map is left empty so that ABC can restructure adders for timing
 # instead of keeping the extracted full-adder cells as fixed boxes.

@@ -26,10 +26,16 @@ PNR_REDUCE_ncv_rob := rob_entries:16
 SYN_ARGS_ncv_mem   := -noshare
 SYN_ARGS_ncv_perm  := -noshare
 
+# The front end normally emits one module per instance, so the four lanes of
+# ncv_ialu would each be mapped by ABC. With instance caching, instances of
+# equal parameters share one module and are mapped once.
+SLANG_ARGS_ncv_ialu := --disable-instance-caching=false
+
 ORFS          = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                 DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk NCV_ROOT=$(SYN_ROOT) \
                 WORK_HOME=$(SYN_WORK) UNIT=$(1) NCV_REDUCE="$(2)" \
-                NCV_SYNTH_ARGS="$(SYN_ARGS_$(1))" NCV_GLUE_UNITS="$(3)"
+                NCV_SYNTH_ARGS="$(SYN_ARGS_$(1))" NCV_SLANG_ARGS="$(SLANG_ARGS_$(1))" \
+                NCV_GLUE_UNITS="$(3)"
 FLOW_NAME     = $(1)$(if $(2),_reduced)
 SYN_LOGS      = $(SYN_WORK)/logs/asap7/$(call FLOW_NAME,$(1),$(2))/base
 
