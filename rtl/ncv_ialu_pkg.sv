@@ -146,25 +146,133 @@ package ncv_ialu_pkg;
   } div_ctrl_t;
 
   // --------------------------------------------------------------------------
+  // Multiply pipe decode
+  // --------------------------------------------------------------------------
+
+  // The source factor is 1 for widening forms, whose sources are half
+  // the width of the work EEW
+  typedef struct packed {
+    mul_ctrl_t  mul;
+    div_ctrl_t  div;
+    logic       is_div;
+    logic       is_widen;
+    logic       vd_multiplicand;
+    logic [1:0] src_factor;
+  } mul_decode_t;
+
+  // a is vs2 (vd for vmadd and vnmsub), b is vs1 or the scalar
+  function automatic mul_decode_t mul_decode(op_t code, eew_e sew, logic [1:0] vxrm);
+    mul_op_e     op;
+    mul_decode_t decode;
+    op = mul_op_e'(code);
+    decode.is_div = op inside {MulDivu, MulDiv, MulRemu, MulRem};
+    decode.is_widen        = op inside {MulWmul, MulWmulu, MulWmulsu, MulWmaccu, MulWmacc,
+                                         MulWmaccsu, MulWmaccus};
+    decode.vd_multiplicand = op inside {MulMadd, MulNmsub};
+    decode.src_factor = decode.is_widen ? 2'd1 : 2'd0;
+
+    decode.mul.part = MUL_LOW;
+    decode.mul.size = elem_size_e'(sew);
+    decode.mul.a_signed = 1'b0;
+    decode.mul.b_signed = 1'b0;
+    decode.mul.widen = decode.is_widen;
+    decode.mul.accumulate = op inside {MulMacc, MulNmsac, MulMadd, MulNmsub, MulWmaccu, MulWmacc,
+                                       MulWmaccsu, MulWmaccus};
+    decode.mul.negate = op inside {MulNmsac, MulNmsub};
+    decode.mul.vxrm = vxrm_e'(vxrm);
+    unique case (op)
+      MulMulh: begin
+        decode.mul.part     = MUL_HIGH;
+        decode.mul.a_signed = 1'b1;
+        decode.mul.b_signed = 1'b1;
+      end
+      MulMulhu:   decode.mul.part = MUL_HIGH;
+      MulMulhsu: begin
+        decode.mul.part     = MUL_HIGH;
+        decode.mul.a_signed = 1'b1;
+      end
+      MulSmul: begin
+        decode.mul.part     = MUL_FRAC;
+        decode.mul.a_signed = 1'b1;
+        decode.mul.b_signed = 1'b1;
+      end
+      MulWmul, MulWmacc: begin
+        decode.mul.a_signed = 1'b1;
+        decode.mul.b_signed = 1'b1;
+      end
+      MulWmulsu:  decode.mul.a_signed = 1'b1;
+      MulWmaccsu: decode.mul.b_signed = 1'b1;
+      MulWmaccus: decode.mul.a_signed = 1'b1;
+      default:    ;
+    endcase
+
+    decode.div.size      = elem_size_e'(sew);
+    decode.div.is_signed = op inside {MulDiv, MulRem};
+    decode.div.remainder = op inside {MulRemu, MulRem};
+    return decode;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
 
-  // Bytes per element minus one, as a mask of the in-element byte index
-  function automatic logic [2:0] byte_index_mask(elem_size_e size);
-    return 3'((1 << size) - 1);
+  // Bytes that hold the top of their element
+  function automatic lane_flags_t element_top_bytes(elem_size_e size);
+    unique case (size)
+      ELEM_8:  return 8'hff;
+      ELEM_16: return 8'haa;
+      ELEM_32: return 8'h88;
+      default: return 8'h80;
+    endcase
+  endfunction
+
+  // One flag per element of the lane, indexed by element
+  function automatic lane_flags_t element_slots(elem_size_e size);
+    unique case (size)
+      ELEM_8:  return 8'hff;
+      ELEM_16: return 8'h0f;
+      ELEM_32: return 8'h03;
+      default: return 8'h01;
+    endcase
+  endfunction
+
+  // Top bit of the element that holds each byte
+  function automatic lane_flags_t element_msb(lane_word_t value, elem_size_e size);
+    lane_flags_t result;
+    for (int unsigned u = 0; u < WordBytes; u++) begin
+      unique case (size)
+        ELEM_8:  result[u] = value[8*u+7];
+        ELEM_16: result[u] = value[8*(u|1)+7];
+        ELEM_32: result[u] = value[8*(u|3)+7];
+        default: result[u] = value[WordBits-1];
+      endcase
+    end
+    return result;
+  endfunction
+
+  // Bottom bit of the element that holds each byte
+  function automatic lane_flags_t element_lsb(lane_word_t value, elem_size_e size);
+    lane_flags_t result;
+    for (int unsigned u = 0; u < WordBytes; u++) begin
+      unique case (size)
+        ELEM_8:  result[u] = value[8*u];
+        ELEM_16: result[u] = value[8*(u&~1)];
+        ELEM_32: result[u] = value[8*(u&~3)];
+        default: result[u] = value[0];
+      endcase
+    end
+    return result;
   endfunction
 
   // OR of each element's byte flags, copied to every byte of the element
   function automatic lane_flags_t element_or(lane_flags_t flags, elem_size_e size);
     lane_flags_t result;
-    for (int unsigned i = 0; i < WordBytes; i++) begin
-      result[i] = 1'b0;
-      for (int unsigned j = 0; j < WordBytes; j++) begin
-        if ((i & ~32'(byte_index_mask(size))) == (j & ~32'(byte_index_mask(size)))) begin
-          result[i] = result[i] | flags[j];
-        end
-      end
-    end
+    unique case (size)
+      ELEM_8:  result = flags;
+      ELEM_16: for (int unsigned k = 0; k < 4; k++) result[2*k+:2] = {2{|flags[2*k+:2]}};
+      ELEM_32: for (int unsigned k = 0; k < 2; k++) result[4*k+:4] = {4{|flags[4*k+:4]}};
+      default: result = {WordBytes{|flags}};
+    endcase
     return result;
   endfunction
 
@@ -175,23 +283,22 @@ package ncv_ialu_pkg;
 
   // Flag of each element's top byte, indexed by element
   function automatic lane_flags_t top_byte_to_element(lane_flags_t flags, elem_size_e size);
-    lane_flags_t result;
-    result = '0;
-    for (int unsigned k = 0; k < WordBytes; k++) begin
-      if (k < (WordBytes >> size)) begin
-        result[k] = flags[((k+1)<<size)-1];
-      end
-    end
-    return result;
+    unique case (size)
+      ELEM_8:  return flags;
+      ELEM_16: return {4'h0, flags[7], flags[5], flags[3], flags[1]};
+      ELEM_32: return {6'h00, flags[7], flags[3]};
+      default: return {7'h00, flags[7]};
+    endcase
   endfunction
 
   // Element-indexed flags copied to every byte of their element
   function automatic lane_flags_t element_to_bytes(lane_flags_t flags, elem_size_e size);
-    lane_flags_t result;
-    for (int unsigned i = 0; i < WordBytes; i++) begin
-      result[i] = flags[i>>size];
-    end
-    return result;
+    unique case (size)
+      ELEM_8:  return flags;
+      ELEM_16: return {{2{flags[3]}}, {2{flags[2]}}, {2{flags[1]}}, {2{flags[0]}}};
+      ELEM_32: return {{4{flags[1]}}, {4{flags[0]}}};
+      default: return {WordBytes{flags[0]}};
+    endcase
   endfunction
 
   // Byte flags widened to a bit mask
@@ -264,6 +371,28 @@ package ncv_ialu_pkg;
     endcase
   endfunction
 
+  // The pieces of a beat that part_select can hand to one lane, placed so
+  // that a lane-independent select picks them (lane_source_select)
+  function automatic beat_t lane_sources(beat_t beat, int unsigned lane);
+    beat_t sources;
+    sources[63:0] = beat[64*lane+:64];
+    for (int unsigned e = 0; e < 2; e++) sources[64+32*e+:32] = beat[128*e+32*lane+:32];
+    for (int unsigned e = 0; e < 4; e++) sources[128+16*e+:16] = beat[64*e+16*lane+:16];
+    for (int unsigned e = 0; e < 8; e++) sources[192+8*e+:8] = beat[32*e+8*lane+:8];
+    return sources;
+  endfunction
+
+  // part_select of the lane whose pieces lane_sources gathered
+  function automatic lane_word_t lane_source_select(beat_t sources, logic [1:0] factor,
+                                                    logic [2:0] egrp);
+    unique case (factor)
+      2'd1:    return {32'h0, sources[64+32*egrp[0]+:32]};
+      2'd2:    return {48'h0, sources[128+16*egrp[1:0]+:16]};
+      2'd3:    return {56'h0, sources[192+8*egrp[2:0]+:8]};
+      default: return sources[63:0];
+    endcase
+  endfunction
+
   // Source lane that feeds the given lane through part_select
   function automatic logic [1:0] part_lane(logic [1:0] factor, logic [2:0] egrp, logic [1:0] lane);
     logic [4:0] position;
@@ -288,8 +417,47 @@ package ncv_ialu_pkg;
   // Element flags of a group widened to its bytes at the given EEW
   function automatic logic [BeatBytes-1:0] group_bytes(group_flags_t flags, eew_e eew);
     logic [BeatBytes-1:0] bytes;
-    for (int unsigned b = 0; b < BeatBytes; b++) bytes[b] = flags[b>>eew];
+    for (int unsigned b = 0; b < BeatBytes; b++) begin
+      unique case (eew)
+        Ew8:     bytes[b] = flags[b];
+        Ew16:    bytes[b] = flags[b/2];
+        Ew32:    bytes[b] = flags[b/4];
+        default: bytes[b] = flags[b/8];
+      endcase
+    end
     return bytes;
+  endfunction
+
+  typedef lane_flags_t [NumLanes-1:0] lane_elems_t;
+
+  // Element flags of a group split over the lanes, each lane from element 0
+  function automatic lane_elems_t split_lanes(group_flags_t flags, eew_e eew);
+    lane_elems_t lanes;
+    lanes = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      unique case (eew)
+        Ew8:     lanes[l] = flags[8*l+:8];
+        Ew16:    lanes[l][3:0] = flags[4*l+:4];
+        Ew32:    lanes[l][1:0] = flags[2*l+:2];
+        default: lanes[l][0] = flags[l];
+      endcase
+    end
+    return lanes;
+  endfunction
+
+  // Element flags of every lane gathered into group order
+  function automatic group_flags_t join_lanes(lane_elems_t lanes, eew_e eew);
+    group_flags_t flags;
+    flags = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      unique case (eew)
+        Ew8:     flags[8*l+:8] = lanes[l];
+        Ew16:    flags[4*l+:4] = lanes[l][3:0];
+        Ew32:    flags[2*l+:2] = lanes[l][1:0];
+        default: flags[l] = lanes[l][0];
+      endcase
+    end
+    return flags;
   endfunction
 
   function automatic beat_t byte_bits(logic [BeatBytes-1:0] bytes);
