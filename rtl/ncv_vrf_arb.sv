@@ -19,20 +19,30 @@ module ncv_vrf_arb #(
   logic [Ports-1:0] mask_q;
   logic [Ports-1:0] mask_d;
   logic [Ports-1:0] masked_req;
-  logic [Ports-1:0] candidates;
+  logic [Ports-1:0] gnt_masked;
+  logic [Ports-1:0] gnt_any;
 
+  // Ports below each port that hold a bit
+  function automatic logic [Ports-1:0] below(logic [Ports-1:0] bits);
+    logic [Ports-1:0] seen;
+    seen = '0;
+    for (int port = 1; port < Ports; port++) seen[port] = seen[port-1] | bits[port-1];
+    return seen;
+  endfunction
+
+  // Both candidate sets are resolved side by side and the mask only picks the
+  // result, which keeps the request ports off a carry chain
   assign masked_req = req_i & mask_q;
-  assign candidates = (|masked_req) ? masked_req : req_i;
+  assign gnt_masked = masked_req & ~below(masked_req);
+  assign gnt_any    = req_i & ~below(req_i);
+  assign gnt_o      = (masked_req != '0) ? gnt_masked : gnt_any;
 
-  // Lowest set bit
-  assign gnt_o      = candidates & (~candidates + Ports'(1));
-
-  assign mask_d     = ~(gnt_o | (gnt_o - Ports'(1)));
+  assign mask_d     = below(gnt_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '1;
-    end else if (|gnt_o) begin
+    end else if (|req_i) begin
       mask_q <= mask_d;
     end
   end

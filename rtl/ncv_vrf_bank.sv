@@ -137,6 +137,7 @@ module ncv_vrf_bank
   // Read arbitration
   // --------------------------------------------------------------------------
   logic [NumVrfReadPorts-1:0] rd_request;
+  logic [NumVrfReadPorts-1:0] rd_hit;
   row_t                       rd_row;
   logic                       rd_accept;
   logic                       rd_bypass;
@@ -162,9 +163,19 @@ module ncv_vrf_bank
   end
 
   // The macro returns the old row on a same-cycle write, so the beat being
-  // written is taken from the write stage instead (TL = 0 forward).
-  assign rd_accept = |rd_gnt_o;
-  assign rd_bypass = rd_accept && wq_commit && (wq_row == rd_row);
+  // written is taken from the write stage instead (TL = 0 forward). Every
+  // port compares its row beside the arbiter, and the grant only picks the
+  // result.
+  always_comb begin
+    for (int unsigned port = 0; port < NumVrfReadPorts; port++) begin
+      rd_hit[port] = rd_req_i[port].preg[PregW-1:1] == wq_row;
+    end
+  end
+
+  // The arbiter grants whenever a port requests, so the read enable is taken
+  // from the requests and skips the arbitration
+  assign rd_accept = |rd_request;
+  assign rd_bypass = wq_commit && ((rd_gnt_o & rd_hit) != '0);
 
   // --------------------------------------------------------------------------
   // Macros
@@ -218,13 +229,13 @@ module ncv_vrf_bank
     end
   end
 
+  // The write stage is copied in every cycle and used only after a bypass,
+  // which keeps the grant off the enables of 260 flops
   always_ff @(posedge clk_i) begin
-    if (rd_bypass) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        s1_bypass_data_q[lane*LaneBits+:LaneBits] <= wq_code_q[lane][LaneBits-1:0];
-      end
-      s1_bypass_poison_q <= wq_poison_q;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      s1_bypass_data_q[lane*LaneBits+:LaneBits] <= wq_code_q[lane][LaneBits-1:0];
     end
+    s1_bypass_poison_q <= wq_poison_q;
   end
 
   assign s1_valid = |s1_port_q;
@@ -354,6 +365,9 @@ module ncv_vrf_bank
   clear_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |-> !wq_valid_q && !rd_accept && !wr_accept);
+
+  rd_accept_gnt_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_accept == (rd_gnt_o != '0));
 
   wq_bank_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
