@@ -22,6 +22,7 @@ rtl/ncv_rob.sv
 rtl/ncv_issue_fifo.sv
 rtl/ncv_issue_scoreboard.sv
 rtl/ncv_issue_queue.sv
+rtl/ncv_issue_payload.sv
 rtl/ncv_issue_seq.sv
 rtl/ncv_issue_store_seq.sv
 rtl/ncv_issue.sv

@@ -77,6 +77,8 @@ module ncv_issue
   localparam int unsigned PipeFpu = 2;
   localparam int unsigned NumPipes = 3;
 
+  localparam int unsigned IdxW = $clog2(QueueEntries);
+
   // --------------------------------------------------------------------------
   // Scoreboard
   // --------------------------------------------------------------------------
@@ -109,39 +111,41 @@ module ncv_issue
   // Queue entry from rename
   // --------------------------------------------------------------------------
 
+  queue_key_t                   new_key;
   queue_entry_t                 new_entry;
   queue_e                       new_queue;
   logic                         new_streamed;
   logic                         new_live;
   logic         [NumQueues-1:0] insert;
 
-  assign new_queue          = fu_queue(issue_uop_i.uop.fu);
-  assign new_streamed       = new_queue == QueueInt || new_queue == QueueMulFp;
+  assign new_queue        = fu_queue(issue_uop_i.uop.fu);
+  assign new_streamed     = new_queue == QueueInt || new_queue == QueueMulFp;
 
-  assign new_entry.ruop     = issue_uop_i;
-  assign new_entry.info     = seq_info(issue_uop_i.uop);
-  assign new_entry.need_all = need_all(issue_uop_i);
-  assign new_entry.first    = new_streamed ? need_first(issue_uop_i) : '0;
-  assign new_entry.pipe     = issue_uop_i.uop.fu == FuFpu || issue_uop_i.uop.fu == FuStore;
+  assign new_key.rob_id   = issue_uop_i.rob_id;
+  assign new_key.need_all = need_all(issue_uop_i);
+  assign new_key.first    = new_streamed ? need_first(issue_uop_i) : '0;
+  assign new_key.pipe     = issue_uop_i.uop.fu == FuFpu || issue_uop_i.uop.fu == FuStore;
+  assign new_entry.ruop   = issue_uop_i;
+  assign new_entry.info   = seq_info(issue_uop_i.uop);
 
-  assign new_live           = issue_valid_i && !flush_hits(flush_i, issue_uop_i.rob_id);
+  assign new_live         = issue_valid_i && !flush_hits(flush_i, issue_uop_i.rob_id);
 
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_insert
     assign insert[queue] = new_live && new_queue == queue_e'(queue);
   end
 
-
-
   // --------------------------------------------------------------------------
   // Queues
   // --------------------------------------------------------------------------
 
-  logic         [NumQueues-1:0][1:0] pipe_avail;
-  logic         [NumQueues-1:0]      cand_valid;
-  queue_entry_t [NumQueues-1:0]      cand;
-  logic         [NumQueues-1:0]      take;
-  logic         [ NumPipes-1:0]      seq_ready;
-  logic                              store_ready;
+  logic       [NumQueues-1:0][             1:0] pipe_avail;
+  logic       [NumQueues-1:0]                   cand_valid;
+  queue_key_t [NumQueues-1:0]                   cand_key;
+  logic       [NumQueues-1:0][QueueEntries-1:0] read;
+  logic       [NumQueues-1:0][        IdxW-1:0] free_idx;
+  logic       [NumQueues-1:0]                   take;
+  logic       [ NumPipes-1:0]                   seq_ready;
+  logic                                         store_ready;
 
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_queue
     localparam bit Streamed = queue == QueueInt || queue == QueueMulFp;
@@ -162,8 +166,9 @@ module ncv_issue
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .insert_i      (insert[queue]),
-        .entry_i       (new_entry),
+        .key_i         (new_key),
         .ready_o       (queue_ready_o[queue]),
+        .free_idx_o    (free_idx[queue]),
         .flush_i       (flush_i),
         .source_ready_i(Streamed ? issued : (stored0 & stored1)),
         .stored0_i     (stored0),
@@ -171,7 +176,8 @@ module ncv_issue
         .incomplete_i  (~(stored0 & stored1)),
         .pipe_avail_i  (pipe_avail[queue]),
         .cand_valid_o  (cand_valid[queue]),
-        .cand_o        (cand[queue]),
+        .cand_key_o    (cand_key[queue]),
+        .read_o        (read[queue]),
         .take_i        (take[queue])
     );
   end
@@ -183,28 +189,85 @@ module ncv_issue
   assign pipe_avail[QueuePerm]  = 2'b01;
   assign pipe_avail[QueueLdSt]  = {store_ready, 1'b1};
 
-  assign take[QueueInt]   = cand_valid[QueueInt];
-  assign take[QueueMulFp] = cand_valid[QueueMulFp];
-  assign take[QueuePerm]  = cand_valid[QueuePerm] && perm_ready_i;
-  assign take[QueueLdSt]  = cand_valid[QueueLdSt] && agu_ready_i;
-
-  assign perm_valid_o = cand_valid[QueuePerm];
-  assign perm_uop_o   = cand[QueuePerm].ruop;
-  assign agu_valid_o  = cand_valid[QueueLdSt];
-  assign agu_uop_o    = cand[QueueLdSt].ruop;
+  assign take[QueueInt]         = cand_valid[QueueInt];
+  assign take[QueueMulFp]       = cand_valid[QueueMulFp];
+  assign take[QueuePerm]        = cand_valid[QueuePerm] && perm_ready_i;
+  assign take[QueueLdSt]        = cand_valid[QueueLdSt] && agu_ready_i;
 
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_select
     assign select_valid_o[queue]  = take[queue];
-    assign select_rob_id_o[queue] = cand[queue].ruop.rob_id;
+    assign select_rob_id_o[queue] = cand_key[queue].rob_id;
   end
+
+  // --------------------------------------------------------------------------
+  // Payloads
+  // --------------------------------------------------------------------------
+
+  queue_entry_t int_entry;
+  queue_entry_t mulfp_entry;
+
+  ncv_issue_payload #(
+      .Entries(QueueEntries),
+      .data_t (queue_entry_t)
+  ) u_int_payload (
+      .clk_i    (clk_i),
+      .wr_en_i  (insert[QueueInt]),
+      .wr_idx_i (free_idx[QueueInt]),
+      .wr_data_i(new_entry),
+      .read_i   (read[QueueInt]),
+      .rd_data_o(int_entry)
+  );
+
+  ncv_issue_payload #(
+      .Entries(QueueEntries),
+      .data_t (queue_entry_t)
+  ) u_mulfp_payload (
+      .clk_i    (clk_i),
+      .wr_en_i  (insert[QueueMulFp]),
+      .wr_idx_i (free_idx[QueueMulFp]),
+      .wr_data_i(new_entry),
+      .read_i   (read[QueueMulFp]),
+      .rd_data_o(mulfp_entry)
+  );
+
+  // The permutation and address units decode the micro-op in the cycle they
+  // take it. The address unit payload is read through the registered head of
+  // its in-order queue, so its micro-op starts at flops.
+  ncv_issue_payload #(
+      .Entries(QueueEntries),
+      .data_t (ruop_t)
+  ) u_perm_payload (
+      .clk_i    (clk_i),
+      .wr_en_i  (insert[QueuePerm]),
+      .wr_idx_i (free_idx[QueuePerm]),
+      .wr_data_i(issue_uop_i),
+      .read_i   (read[QueuePerm]),
+      .rd_data_o(perm_uop_o)
+  );
+
+  ncv_issue_payload #(
+      .Entries(QueueEntries),
+      .data_t (ruop_t)
+  ) u_ldst_payload (
+      .clk_i    (clk_i),
+      .wr_en_i  (insert[QueueLdSt]),
+      .wr_idx_i (free_idx[QueueLdSt]),
+      .wr_data_i(issue_uop_i),
+      .read_i   (read[QueueLdSt]),
+      .rd_data_o(agu_uop_o)
+  );
+
+  assign perm_valid_o = cand_valid[QueuePerm];
+  assign agu_valid_o  = cand_valid[QueueLdSt];
 
   // Producers are marked issued as they leave their queue, loads when the
   // AGU takes them
   always_comb begin
     issued_set = '0;
-    for (int queue = 0; queue < NumQueues; queue++) begin
-      if (take[queue]) issued_set |= dest_vec(cand[queue].ruop);
-    end
+    if (take[QueueInt]) issued_set |= dest_vec(int_entry.ruop);
+    if (take[QueueMulFp]) issued_set |= dest_vec(mulfp_entry.ruop);
+    if (take[QueuePerm]) issued_set |= dest_vec(perm_uop_o);
+    if (take[QueueLdSt]) issued_set |= dest_vec(agu_uop_o);
   end
 
   // --------------------------------------------------------------------------
@@ -218,11 +281,11 @@ module ncv_issue
   opnd_beat_t [NumPipes-1:0] seq_beat;
 
   assign seq_in_valid[PipeAlu]   = take[QueueInt];
-  assign seq_in[PipeAlu]         = seq_instr(cand[QueueInt]);
-  assign seq_in_valid[PipeMul]   = take[QueueMulFp] && !cand[QueueMulFp].pipe;
-  assign seq_in[PipeMul]         = seq_instr(cand[QueueMulFp]);
-  assign seq_in_valid[PipeFpu]   = take[QueueMulFp] && cand[QueueMulFp].pipe;
-  assign seq_in[PipeFpu]         = seq_instr(cand[QueueMulFp]);
+  assign seq_in[PipeAlu]         = seq_instr(int_entry);
+  assign seq_in_valid[PipeMul]   = take[QueueMulFp] && !cand_key[QueueMulFp].pipe;
+  assign seq_in[PipeMul]         = seq_instr(mulfp_entry);
+  assign seq_in_valid[PipeFpu]   = take[QueueMulFp] && cand_key[QueueMulFp].pipe;
+  assign seq_in[PipeFpu]         = seq_instr(mulfp_entry);
 
   assign seq_beat_ready[PipeAlu] = alu_beat_ready_i;
   assign seq_beat_ready[PipeMul] = mul_beat_ready_i;
@@ -272,8 +335,8 @@ module ncv_issue
   ncv_issue_store_seq u_store_seq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .push_i        (take[QueueLdSt] && cand[QueueLdSt].pipe),
-      .push_desc_i   (store_desc(cand[QueueLdSt].ruop)),
+      .push_i        (take[QueueLdSt] && cand_key[QueueLdSt].pipe),
+      .push_desc_i   (store_desc(agu_uop_o)),
       .ready_o       (store_ready),
       .flush_i       (flush_i),
       .stored0_i     (stored0),
@@ -304,8 +367,14 @@ module ncv_issue
   assert property (issue_valid_i |-> !issue_uop_i.uop.illegal && !issue_uop_i.uop.no_exec)
   else $error("an instruction that allocates nothing reached the issue unit");
 
-  assert property (take[QueueLdSt] && cand[QueueLdSt].pipe |-> store_ready)
+  assert property (take[QueueLdSt] && cand_key[QueueLdSt].pipe |-> store_ready)
   else $error("store handed to the AGU without store-data room");
+
+  assert property (agu_valid_o |-> agu_uop_o.rob_id == cand_key[QueueLdSt].rob_id)
+  else $error("AGU micro-op is not the selected entry");
+
+  assert property (perm_valid_o |-> perm_uop_o.rob_id == cand_key[QueuePerm].rob_id)
+  else $error("permutation micro-op is not the selected entry");
 
   // Checked against the decoded scoreboard, which the streams do not use
   for (genvar port = 0; port < NumIssueRdPorts; port++) begin : g_read_checks

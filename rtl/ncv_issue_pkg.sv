@@ -40,14 +40,19 @@ package ncv_issue_pkg;
     preg_t [NumStreams-1:0] preg;
   } first_beats_t;
 
-  // Queue payload. pipe picks MUL or FPU in the multiply/FP queue and
-  // store in the load-store queue.
+  // Fields a queue compares on every entry. pipe picks MUL or FPU in the
+  // multiply/FP queue and store in the load-store queue.
   typedef struct packed {
-    ruop_t        ruop;
-    seq_info_t    info;
+    rob_id_t      rob_id;
     preg_vec_t    need_all;
     first_beats_t first;
     logic         pipe;
+  } queue_key_t;
+
+  // Payload of a streamed queue, read only through the pick
+  typedef struct packed {
+    ruop_t     ruop;
+    seq_info_t info;
   } queue_entry_t;
 
   typedef struct packed {

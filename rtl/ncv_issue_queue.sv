@@ -7,18 +7,20 @@ module ncv_issue_queue
   import ncv_pkg::*;
   import ncv_issue_pkg::*;
 #(
-    parameter int unsigned Entries     = QueueEntries,
-    parameter bit          InOrder     = 1'b0,
-    parameter bit          FirstBeats  = 1'b0,
-    parameter bit          HoldChained = 1'b0,
-    parameter bit          HoldOffer   = 1'b0
+    parameter  int unsigned Entries     = QueueEntries,
+    parameter  bit          InOrder     = 1'b0,
+    parameter  bit          FirstBeats  = 1'b0,
+    parameter  bit          HoldChained = 1'b0,
+    parameter  bit          HoldOffer   = 1'b0,
+    localparam int unsigned IdxW        = $clog2(Entries)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic         insert_i,
-    input  queue_entry_t entry_i,
-    output logic         ready_o,
+    input  logic                  insert_i,
+    input  queue_key_t            key_i,
+    output logic                  ready_o,
+    output logic       [IdxW-1:0] free_idx_o,
 
     input flush_t flush_i,
 
@@ -29,27 +31,28 @@ module ncv_issue_queue
     input vrf_wb_t   [NumBanks-1:0] wb_i,
     input preg_vec_t                incomplete_i,
 
-    // Pipes that can take an instruction this cycle, by entry pipe bit
-    input  logic         [1:0] pipe_avail_i,
-    output logic               cand_valid_o,
-    output queue_entry_t       cand_o,
-    input  logic               take_i
+    // Pipes that can take an instruction this cycle, by entry pipe bit.
+    // The payload is held outside and read through read_o, which is the
+    // pick, or the registered head of an in-order queue.
+    input  logic       [        1:0] pipe_avail_i,
+    output logic                     cand_valid_o,
+    output queue_key_t               cand_key_o,
+    output logic       [Entries-1:0] read_o,
+    input  logic                     take_i
 );
 
-  localparam int unsigned IdxW = $clog2(Entries);
+  logic       [Entries-1:0]              valid_q;
+  queue_key_t [Entries-1:0]              key_q;
+  logic       [Entries-1:0][Entries-1:0] older_q;
 
-  logic         [Entries-1:0]              valid_q;
-  queue_entry_t [Entries-1:0]              entry_q;
-  logic         [Entries-1:0][Entries-1:0] older_q;
-
-  logic         [Entries-1:0]              wake;
-  logic         [Entries-1:0]              held;
-  logic         [Entries-1:0]              blocked;
-  logic         [Entries-1:0]              eligible;
-  logic         [Entries-1:0]              pick;
-  logic         [Entries-1:0]              pick_age;
-  logic         [Entries-1:0]              flushed;
-  logic         [   IdxW-1:0]              free_idx;
+  logic       [Entries-1:0]              wake;
+  logic       [Entries-1:0]              held;
+  logic       [Entries-1:0]              blocked;
+  logic       [Entries-1:0]              eligible;
+  logic       [Entries-1:0]              pick;
+  logic       [Entries-1:0]              pick_age;
+  logic       [Entries-1:0]              flushed;
+  logic       [   IdxW-1:0]              free_idx;
 
   // --------------------------------------------------------------------------
   // Wake-up
@@ -67,14 +70,14 @@ module ncv_issue_queue
       logic  bank_valid;
       preg_t bank_preg;
 
-      assign first_preg = entry_q[idx].first.preg[st];
+      assign first_preg = key_q[idx].first.preg[st];
       assign bank_valid = wb_i[{first_preg[0], 1'b0}].valid;
       assign bank_preg = wb_i[{first_preg[0], 1'b0}].preg;
-      assign first_written[st] = !entry_q[idx].first.need[st] || stored0_i[first_preg] ||
+      assign first_written[st] = !key_q[idx].first.need[st] || stored0_i[first_preg] ||
                                  (bank_valid && bank_preg == first_preg);
     end
 
-    assign wake[idx] = ((entry_q[idx].need_all & ~source_ready_i) == '0) &&
+    assign wake[idx] = ((key_q[idx].need_all & ~source_ready_i) == '0) &&
                        (!FirstBeats || (&first_written));
 
     // A consumer that chains on a source still being written may hold its
@@ -83,14 +86,14 @@ module ncv_issue_queue
     // So a chaining entry goes only when no older entry wants that pipe.
     for (genvar other = 0; other < Entries; other++) begin : g_older
       assign older_same_pipe[other] = valid_q[other] && older_q[other][idx] &&
-                                      entry_q[other].pipe == entry_q[idx].pipe;
+                                      key_q[other].pipe == key_q[idx].pipe;
     end
 
-    assign held[idx] = HoldChained && ((entry_q[idx].need_all & incomplete_i) != '0);
+    assign held[idx] = HoldChained && ((key_q[idx].need_all & incomplete_i) != '0);
     assign blocked[idx] = held[idx] && (older_same_pipe != '0);
 
     assign eligible[idx] = valid_q[idx] && wake[idx] && !blocked[idx] &&
-                           pipe_avail_i[entry_q[idx].pipe] && !flush_i.valid;
+                           pipe_avail_i[key_q[idx].pipe];
   end
 
   // --------------------------------------------------------------------------
@@ -129,18 +132,19 @@ module ncv_issue_queue
   end
 
   always_comb begin
-    cand_o = '0;
+    cand_key_o = '0;
     for (int idx = 0; idx < Entries; idx++) begin
-      if (pick[idx]) cand_o |= entry_q[idx];
+      if (pick[idx]) cand_key_o |= key_q[idx];
     end
   end
 
   // Oldest-ready select always picks when an entry is eligible, which
-  // keeps the pick itself off the valid
+  // keeps the pick itself off the valid. A flush only clears the valid, so
+  // it never reaches the pick or the payload select.
   if (InOrder || HoldOffer) begin : g_cand_pick
-    assign cand_valid_o = pick != '0;
+    assign cand_valid_o = pick != '0 && !flush_i.valid;
   end else begin : g_cand_eligible
-    assign cand_valid_o = eligible != '0;
+    assign cand_valid_o = eligible != '0 && !flush_i.valid;
   end
 
   // --------------------------------------------------------------------------
@@ -155,10 +159,11 @@ module ncv_issue_queue
   end
 
   for (genvar idx = 0; idx < Entries; idx++) begin : g_flush
-    assign flushed[idx] = valid_q[idx] && flush_hits(flush_i, entry_q[idx].ruop.rob_id);
+    assign flushed[idx] = valid_q[idx] && flush_hits(flush_i, key_q[idx].rob_id);
   end
 
-  assign ready_o = !(&valid_q);
+  assign ready_o    = !(&valid_q);
+  assign free_idx_o = free_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +182,53 @@ module ncv_issue_queue
   end
 
   always_ff @(posedge clk_i) begin
-    if (insert_i) entry_q[free_idx] <= entry_i;
+    if (insert_i) key_q[free_idx] <= key_i;
+  end
+
+  // --------------------------------------------------------------------------
+  // Payload read
+  // --------------------------------------------------------------------------
+
+  // An in-order queue can only hand over its oldest entry, so that entry is
+  // found a cycle ahead from the next valid and age state. The payload is
+  // then read through a registered select, which keeps the wake-up and the
+  // pick off the micro-op to the address unit.
+  if (InOrder) begin : g_head
+    logic [Entries-1:0]              head_q;
+    logic [Entries-1:0]              head_d;
+    logic [Entries-1:0]              valid_d;
+    logic [Entries-1:0][Entries-1:0] older_d;
+
+    always_comb begin
+      valid_d = valid_q & ~flushed & ~(take_i ? pick : '0);
+      older_d = older_q;
+      if (insert_i) begin
+        valid_d[free_idx] = 1'b1;
+        for (int idx = 0; idx < Entries; idx++) begin
+          older_d[idx][free_idx] = valid_q[idx];
+          older_d[free_idx][idx] = 1'b0;
+        end
+      end
+    end
+
+    for (genvar idx = 0; idx < Entries; idx++) begin : g_head_entry
+      logic [Entries-1:0] older_col_d;
+
+      for (genvar other = 0; other < Entries; other++) begin : g_col
+        assign older_col_d[other] = older_d[other][idx];
+      end
+
+      assign head_d[idx] = valid_d[idx] && ((valid_d & older_col_d) == '0);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) head_q <= '0;
+      else head_q <= head_d;
+    end
+
+    assign read_o = head_q;
+  end else begin : g_pick_read
+    assign read_o = pick;
   end
 
   // --------------------------------------------------------------------------
@@ -192,6 +243,9 @@ module ncv_issue_queue
   assert property ($onehot0(pick))
   else $error("more than one entry selected");
 
+  assert property ((pick & ~read_o) == '0)
+  else $error("pick outside the payload read");
+
   assert property (insert_i |-> ready_o)
   else $error("insert into a full queue");
 
@@ -204,15 +258,22 @@ module ncv_issue_queue
   assert property (cand_valid_o |-> !flush_i.valid)
   else $error("select in a flush cycle");
 
-  assert property (cand_valid_o == (pick != '0))
+  assert property (cand_valid_o == (pick != '0 && !flush_i.valid))
   else $error("candidate valid and pick disagree");
 
   if (HoldOffer) begin : g_offer_check
     assert property (cand_valid_o && !take_i |=> flush_i.valid || cand_valid_o)
     else $error("offer withdrawn before it was taken");
 
-    assert property (cand_valid_o && !take_i |=> flush_i.valid || $stable(cand_o))
+    assert property (cand_valid_o && !take_i |=> flush_i.valid || $stable(pick))
     else $error("offer changed before it was taken");
+  end
+
+  if (InOrder) begin : g_head_check
+    for (genvar idx = 0; idx < Entries; idx++) begin : g_head_entry_check
+      assert property (read_o[idx] == (valid_q[idx] && (valid_q & g_pick[idx].older_col) == '0))
+      else $error("registered head is not the oldest entry");
+    end
   end
 
   // Age order is a strict order over the valid entries
@@ -222,7 +283,7 @@ module ncv_issue_queue
       else $error("age matrix inconsistent");
 
       assert property (valid_q[row] && valid_q[col] |-> older_q[row][col] == rob_older(
-          entry_q[row].ruop.rob_id, entry_q[col].ruop.rob_id
+          key_q[row].rob_id, key_q[col].rob_id
       ))
       else $error("age matrix disagrees with ROB order");
     end

@@ -14,6 +14,7 @@ SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
            $(ROOT)/rtl/ncv_issue_fifo.sv \
            $(ROOT)/rtl/ncv_issue_scoreboard.sv \
            $(ROOT)/rtl/ncv_issue_queue.sv \
+           $(ROOT)/rtl/ncv_issue_payload.sv \
            $(ROOT)/rtl/ncv_issue_seq.sv \
            $(ROOT)/rtl/ncv_issue_store_seq.sv \
            $(ROOT)/rtl/ncv_issue.sv \

@@ -164,6 +164,7 @@ module tb_issue;
   opnd_beat_t  held_beat      [              3];
   bit          stalled_perm;
   bit          stalled_agu;
+  int          handoffs_matched;
   bit          stalled_store;
   ruop_t       held_perm;
   ruop_t       held_agu;
@@ -810,6 +811,12 @@ module tb_issue;
         "tb_issue seed %0d: %0d renamed, %0d committed, %0d discarded, %0d beats and %0d store beats checked, %0d cycles",
         seed, renamed, committed, discarded, beats_checked, stores_checked, cycle);
     $display("tb_issue %0d adds renamed right after a flush of everything", probes);
+    $display("tb_issue %0d permute and load-store selects matched their hand-off",
+             handoffs_matched);
+    if (fu_count[FuPerm] + fu_count[FuLoad] + fu_count[FuStore] > 0 && handoffs_matched == 0) begin
+      $error("no permute or load-store hand-off was seen");
+      errors++;
+    end
     $display("tb_issue renamed by unit: alu %0d mul %0d fpu %0d perm %0d load %0d store %0d",
              fu_count[FuAlu], fu_count[FuMul], fu_count[FuFpu], fu_count[FuPerm], fu_count[FuLoad],
              fu_count[FuStore]);
@@ -1043,6 +1050,20 @@ module tb_issue;
     held_agu      = agu_uop;
     stalled_store = store_valid && !store_ready;
     held_store    = store_beat;
+
+    // A permute or load-store select is the hand-off itself, and the unit
+    // sees the selected micro-op
+    if (select_valid[QueuePerm] != (perm_valid && perm_ready) ||
+        (select_valid[QueuePerm] && select_rob_id[QueuePerm] != perm_uop.rob_id)) begin
+      $error("permute select and hand-off disagree");
+      errors++;
+    end
+    if (select_valid[QueueLdSt] != (agu_valid && agu_ready) ||
+        (select_valid[QueueLdSt] && select_rob_id[QueueLdSt] != agu_uop.rob_id)) begin
+      $error("load-store select and hand-off disagree");
+      errors++;
+    end
+    handoffs_matched += int'(select_valid[QueuePerm]) + int'(select_valid[QueueLdSt]);
 
     // Operand beats
     for (int pipe_num = 0; pipe_num < 3; pipe_num++) begin
