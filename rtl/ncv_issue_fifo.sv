@@ -18,6 +18,7 @@ module ncv_issue_fifo #(
     input  logic             pop_i,
     output logic             head_valid_o,
     output data_t            head_o,
+    output logic  [PtrW-1:0] head_idx_o,
     output logic  [CntW-1:0] count_o,
 
     // A discarded entry leaves a hole that is skipped at either end
@@ -85,6 +86,7 @@ module ncv_issue_fifo #(
   // FIFO is empty, which keeps the push side off every path from the head.
   assign head_o       = (FallThrough && !any_live) ? push_data_i : mem_q[head_idx];
 
+  assign head_idx_o   = head_idx;
   assign count_o      = count_q;
   assign entries_o    = mem_q;
 

@@ -95,19 +95,17 @@ package ncv_issue_pkg;
     return opnd_nregs(uop.vd);
   endfunction
 
+  function automatic preg_vec_t preg_onehot(preg_t preg);
+    return preg_vec_t'(1) << preg;
+  endfunction
+
+  // One decoder per register of the group, ORed together
   function automatic preg_vec_t group_vec(preg_t [MaxGroup-1:0] pregs, logic [3:0] nregs);
     preg_vec_t vec;
     vec = '0;
     for (int i = 0; i < MaxGroup; i++) begin
-      if (4'(i) < nregs) vec[pregs[i]] = 1'b1;
+      vec |= (4'(i) < nregs) ? preg_onehot(pregs[i]) : '0;
     end
-    return vec;
-  endfunction
-
-  function automatic preg_vec_t preg_onehot(preg_t preg);
-    preg_vec_t vec;
-    vec       = '0;
-    vec[preg] = 1'b1;
     return vec;
   endfunction
 
@@ -242,11 +240,15 @@ package ncv_issue_pkg;
   // A beat is written once it is stored or broadcast in this cycle. Only
   // bank {preg[0], beat} can broadcast it, so one compare replaces the decode
   // of every broadcast and keeps the write-back ports off the wide mux.
+  // Both beats are looked up as one vector, so no select sits between two
+  // lookups for synthesis to share.
   function automatic logic beat_written(preg_vec_t stored0, preg_vec_t stored1,
                                         vrf_wb_t [NumBanks-1:0] wb, preg_t preg, logic beat);
-    vrf_wb_t bank_wb;
+    logic    [2*NumPhysRegs-1:0] stored;
+    vrf_wb_t                     bank_wb;
+    stored  = {stored1, stored0};
     bank_wb = wb[{preg[0], beat}];
-    return (beat ? stored1[preg] : stored0[preg]) || (bank_wb.valid && bank_wb.preg == preg);
+    return stored[{beat, preg}] || (bank_wb.valid && bank_wb.preg == preg);
   endfunction
 
   function automatic preg_vec_t dest_vec(ruop_t ruop);

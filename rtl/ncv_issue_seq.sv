@@ -70,6 +70,7 @@ module ncv_issue_seq
   logic       [NumSeqSlots-1:0]                 stay;
   logic                                         load;
   logic                                         accept;
+  logic                                         cur_done;
   logic                                         last_group;
   exec_ctrl_t                                   cur_ctrl;
   seq_info_t                                    cur_info;
@@ -86,12 +87,15 @@ module ncv_issue_seq
     assign stay[slot] = slot_valid_q[slot] && !leave[slot];
   end
 
+  // Room is counted without the discards, because the queues hand over
+  // nothing in a flush cycle. A returning read counts as present whether or
+  // not it is discarded. This keeps the flush off the queue select.
   always_comb begin
     survivors = '0;
     load_slot = '0;
     for (int slot = NumSeqSlots - 1; slot >= 0; slot--) begin
       if (!stay[slot]) load_slot = slot_t'(slot);
-      survivors += SlotCntW'(stay[slot]);
+      survivors += SlotCntW'(slot_valid_q[slot] && !(slot_t'(slot) == cur && cur_done));
     end
   end
 
@@ -115,6 +119,53 @@ module ncv_issue_seq
   end
 
   // --------------------------------------------------------------------------
+  // Next beat of each slot
+  // --------------------------------------------------------------------------
+
+  // Each slot keeps, per stream, whether beats are left and the register of
+  // the next one. Both are formed from registers a cycle ahead, so a read
+  // request starts at a flop and not at the slot search.
+  logic  [NumSeqSlots-1:0][NumStreams-1:0] left_q;
+  preg_t [NumSeqSlots-1:0][NumStreams-1:0] next_preg_q;
+  logic  [NumSeqSlots-1:0][NumStreams-1:0] left_step;
+  preg_t [NumSeqSlots-1:0][NumStreams-1:0] preg_step;
+  logic  [NumSeqSlots-1:0][NumStreams-1:0] slot_written;
+  logic  [ NumStreams-1:0]                 left_load;
+  preg_t [ NumStreams-1:0]                 preg_load;
+
+  // Register of a beat, from the group registers of its stream
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic preg_t stream_preg(seq_instr_t instr, int unsigned st, beat_idx_t beat);
+    case (st)
+      StreamVs1: return instr.vs1_preg[beat[3:1]];
+      StreamVs2: return instr.vs2_preg[beat[3:1]];
+      StreamVd:  return instr.vd_old_preg[beat[3:1]];
+      default:   return instr.v0_preg;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar slot = 0; slot < NumSeqSlots; slot++) begin : g_slot_next
+    for (genvar st = 0; st < NumStreams; st++) begin : g_stream_next
+      count_t after;
+
+      assign after = requested_q[slot][st] + count_t'(1);
+      assign left_step[slot][st] = after < slot_q[slot].info.beats[st];
+      assign preg_step[slot][st] = stream_preg(slot_q[slot], st, beat_idx_t'(after));
+
+      // The scoreboard is looked up for every slot, beside the slot search
+      assign slot_written[slot][st] = beat_written(
+          stored0_i, stored1_i, wb_i, next_preg_q[slot][st], requested_q[slot][st][0]
+      );
+    end
+  end
+
+  for (genvar st = 0; st < NumStreams; st++) begin : g_stream_load
+    assign left_load[st] = in_instr_i.info.beats[st] != '0;
+    assign preg_load[st] = stream_preg(in_instr_i, st, '0);
+  end
+
+  // --------------------------------------------------------------------------
   // Stream requests
   // --------------------------------------------------------------------------
 
@@ -123,6 +174,7 @@ module ncv_issue_seq
   slot_t        [NumStreams-1:0] target;
   vrf_rd_req_t  [NumStreams-1:0] addr;
   logic         [NumStreams-1:0] head_valid;
+  logic         [NumStreams-1:0] landing;
   stream_beat_t [NumStreams-1:0] head;
   logic         [NumStreams-1:0] pop;
   logic         [NumStreams-1:0] push;
@@ -135,8 +187,6 @@ module ncv_issue_seq
     localparam int unsigned Port = (st == StreamMask) ? StreamVd : st;
 
     logic                     has_target;
-    beat_idx_t                beat_idx;
-    preg_t                    preg;
     logic                     written;
     logic         [ CntW-1:0] fifo_count;
     logic         [ SumW-1:0] in_flight;
@@ -150,28 +200,16 @@ module ncv_issue_seq
       has_target = 1'b0;
       target[st] = cur;
       for (int pos = NumSeqSlots - 1; pos >= 0; pos--) begin
-        if (SlotCntW'(pos) < order_cnt_q &&
-            requested_q[order_q[pos]][st] < slot_q[order_q[pos]].info.beats[st]) begin
+        if (SlotCntW'(pos) < order_cnt_q && left_q[order_q[pos]][st]) begin
           has_target = 1'b1;
           target[st] = order_q[pos];
         end
       end
     end
 
-    assign beat_idx = beat_idx_t'(requested_q[target[st]][st]);
-
-    always_comb begin
-      case (st)
-        StreamVs1: preg = slot_q[target[st]].vs1_preg[beat_idx[3:1]];
-        StreamVs2: preg = slot_q[target[st]].vs2_preg[beat_idx[3:1]];
-        StreamVd:  preg = slot_q[target[st]].vd_old_preg[beat_idx[3:1]];
-        default:   preg = slot_q[target[st]].v0_preg;
-      endcase
-    end
-
-    assign addr[st].preg = preg;
-    assign addr[st].beat = beat_idx[0];
-    assign written       = beat_written(stored0_i, stored1_i, wb_i, preg, beat_idx[0]);
+    assign addr[st].preg = next_preg_q[target[st]][st];
+    assign addr[st].beat = requested_q[target[st]][st][0];
+    assign written       = slot_written[target[st]][st];
 
     // Credit covers the FIFO and every read still in flight
     always_comb begin
@@ -197,6 +235,7 @@ module ncv_issue_seq
     end
 
     assign push[st]             = flight_valid_q[Lat-1] && !discard[flight_slot_q[Lat-1]];
+    assign landing[st]          = flight_valid_q[Lat-1];
     assign push_data[st].slot   = flight_slot_q[Lat-1];
     assign push_data[st].data   = rd_rsp_i[Port].data;
     assign push_data[st].poison = rd_rsp_i[Port].poison;
@@ -205,6 +244,7 @@ module ncv_issue_seq
       assign fifo_discard[entry] = discard[entries[entry].slot];
     end
 
+    /* verilator lint_off PINCONNECTEMPTY */
     ncv_issue_fifo #(
         .Depth (Depth),
         .data_t(stream_beat_t)
@@ -216,10 +256,12 @@ module ncv_issue_seq
         .pop_i       (pop[st]),
         .head_valid_o(head_valid[st]),
         .head_o      (head[st]),
+        .head_idx_o  (),
         .count_o     (fifo_count),
         .entries_o   (entries),
         .discard_i   (fifo_discard)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
   end
 
@@ -257,12 +299,14 @@ module ncv_issue_seq
                         (last_group || ({4'd0, group_q} & reuse_mask) == reuse_mask);
   end
 
-  assign last_group   = count_t'(group_q) == cur_info.groups - count_t'(1);
+  assign last_group = count_t'(group_q) == cur_info.groups - count_t'(1);
   assign beat_valid_o = slot_valid_q[cur] && !discard[cur] && ((head_valid | ~needed) == '1);
-  assign accept       = beat_valid_o && beat_ready_i;
+  assign cur_done     = slot_valid_q[cur] && beat_ready_i && last_group &&
+                        ((head_valid | landing | ~needed) == '1);
+  assign accept = beat_valid_o && beat_ready_i;
 
   // Mask bits of group g start at bit g * E of v0, with E = 32 / widest bytes
-  assign mask_offset  = 8'({4'd0, group_q} << (3'd5 - 3'(cur_info.widest)));
+  assign mask_offset = 8'({4'd0, group_q} << (3'd5 - 3'(cur_info.widest)));
 
   always_comb begin
     case (cur_info.widest)
@@ -308,6 +352,8 @@ module ncv_issue_seq
     if (!rst_ni) begin
       slot_valid_q <= '0;
       requested_q  <= '0;
+      left_q       <= '0;
+      next_preg_q  <= '0;
       order_q      <= '0;
       order_cnt_q  <= '0;
       group_q      <= '0;
@@ -316,13 +362,21 @@ module ncv_issue_seq
         if (leave[slot]) slot_valid_q[slot] <= 1'b0;
       end
 
-      for (int st = 0; st < NumStreams; st++) begin
-        if (gnt[st]) requested_q[target[st]][st] <= requested_q[target[st]][st] + count_t'(1);
+      for (int slot = 0; slot < NumSeqSlots; slot++) begin
+        for (int st = 0; st < NumStreams; st++) begin
+          if (gnt[st] && target[st] == slot_t'(slot)) begin
+            requested_q[slot][st] <= requested_q[slot][st] + count_t'(1);
+            left_q[slot][st]      <= left_step[slot][st];
+            next_preg_q[slot][st] <= preg_step[slot][st];
+          end
+        end
       end
 
       if (load) begin
         slot_valid_q[load_slot] <= 1'b1;
         requested_q[load_slot]  <= '0;
+        left_q[load_slot]       <= left_load;
+        next_preg_q[load_slot]  <= preg_load;
       end
 
       if (leave[cur]) group_q <= '0;
@@ -362,6 +416,9 @@ module ncv_issue_seq
   assert property (load |-> discard == '0)
   else $error("instruction loaded in a flush cycle");
 
+  assert property (load |-> !stay[load_slot])
+  else $error("instruction loaded into a slot that stays");
+
   assert property (beat_valid_o && !beat_ready_i |=> flush_i.valid || beat_valid_o)
   else $error("operand beat withdrawn before acceptance");
 
@@ -376,6 +433,21 @@ module ncv_issue_seq
 
     assert property (head_valid[st] && needed[st] && slot_valid_q[cur] |-> head[st].slot == cur)
     else $error("stream head belongs to another slot");
+  end
+
+  // The next-beat state agrees with the request counts
+  for (genvar slot = 0; slot < NumSeqSlots; slot++) begin : g_next_checks
+    for (genvar st = 0; st < NumStreams; st++) begin : g_next_stream
+      assert property (slot_valid_q[slot] |->
+                       left_q[slot][st] == (requested_q[slot][st] < slot_q[slot].info.beats[st]))
+      else $error("beats-left flag disagrees with the request count");
+
+      assert property (slot_valid_q[slot] && left_q[slot][st] |->
+                       next_preg_q[slot][st] == stream_preg(
+          slot_q[slot], st, beat_idx_t'(requested_q[slot][st])
+      ))
+      else $error("next register disagrees with the request count");
+    end
   end
 
   // Every beat requested for an instruction is consumed before its slot

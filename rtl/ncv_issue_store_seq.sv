@@ -38,6 +38,7 @@ module ncv_issue_store_seq
 
   localparam int unsigned Lat = VrfReadLatency;
   localparam int unsigned StoreCntW = $clog2(Stores + 1);
+  localparam int unsigned StoreIdxW = $clog2(Stores);
   localparam int unsigned BeatCntW = $clog2(BeatDepth + 1);
   localparam int unsigned SumW = $clog2(BeatDepth + Lat + 1);
 
@@ -51,7 +52,11 @@ module ncv_issue_store_seq
   // Pending stores
   // --------------------------------------------------------------------------
 
+  // The registers of the head are read through desc_preg
+  /* verilator lint_off UNUSEDSIGNAL */
   store_desc_t                 cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [StoreIdxW-1:0] cur_idx;
   store_desc_t [   Stores-1:0] descs;
   logic        [   Stores-1:0] desc_discard;
   logic        [StoreCntW-1:0] desc_count;
@@ -82,6 +87,7 @@ module ncv_issue_store_seq
       .pop_i       (desc_pop),
       .head_valid_o(desc_head_valid),
       .head_o      (cur),
+      .head_idx_o  (cur_idx),
       .count_o     (desc_count),
       .entries_o   (descs),
       .discard_i   (desc_discard)
@@ -94,6 +100,8 @@ module ncv_issue_store_seq
   count_t                   beat_q;
   beat_idx_t                beat_idx;
   preg_t                    preg;
+  preg_t     [  Stores-1:0] desc_preg;
+  logic      [  Stores-1:0] desc_written;
   logic                     written;
   logic                     last_beat;
   logic                     gnt;
@@ -103,9 +111,19 @@ module ncv_issue_store_seq
   flight_t   [     Lat-1:0] flight_q;
 
   assign beat_idx  = beat_idx_t'(beat_q);
-  assign preg      = cur.pregs[beat_idx[3:1]];
-  assign written   = beat_written(stored0_i, stored1_i, wb_i, preg, beat_idx[0]);
   assign last_beat = beat_q == cur.beats - count_t'(1);
+
+  // Every stored descriptor looks up its beat, and the head is picked after,
+  // which keeps the hole search of the FIFO off the scoreboard lookup
+  for (genvar idx = 0; idx < Stores; idx++) begin : g_desc_written
+    assign desc_preg[idx] = descs[idx].pregs[beat_idx[3:1]];
+    assign desc_written[idx] = beat_written(
+        stored0_i, stored1_i, wb_i, desc_preg[idx], beat_idx[0]
+    );
+  end
+
+  assign preg    = desc_preg[cur_idx];
+  assign written = desc_written[cur_idx];
 
   always_comb begin
     in_flight = '0;
@@ -168,6 +186,7 @@ module ncv_issue_store_seq
     assign beat_discard[idx] = flush_hits(flush_i, beats[idx].rob_id);
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   ncv_issue_fifo #(
       .Depth (BeatDepth),
       .data_t(store_beat_t)
@@ -179,10 +198,12 @@ module ncv_issue_store_seq
       .pop_i       (beat_valid_o && beat_ready_i),
       .head_valid_o(head_valid),
       .head_o      (head),
+      .head_idx_o  (),
       .count_o     (out_count),
       .entries_o   (beats),
       .discard_i   (beat_discard)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign beat_valid_o = head_valid && !flush_hits(flush_i, head.rob_id);
   assign beat_o       = head;
