@@ -21,10 +21,11 @@ PNR_UNITS    := ncv_ras ncv_rob ncv_agu ncv_mem ncv_rename ncv_dispatch \
 # Units past 40,000 cells are laid out on a reduced configuration
 PNR_REDUCE_ncv_rob := rob_entries:16
 
-# The resource sharing pass had not finished after 30 minutes in ncv_mem and
-# after 40 minutes in ncv_perm
+# The resource sharing pass had not finished after 30 minutes in ncv_mem,
+# after 40 minutes in ncv_perm and after 18 minutes in ncv_issue
 SYN_ARGS_ncv_mem   := -noshare
 SYN_ARGS_ncv_perm  := -noshare
+SYN_ARGS_ncv_issue := -noshare
 
 ORFS          = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                 DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk NCV_ROOT=$(SYN_ROOT) \
