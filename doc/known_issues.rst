@@ -233,7 +233,8 @@ instruction of the V extension that the interface calls legal executes.
        ``ncv_perm``, ``ncv_fpu`` and ``ncv_mem`` had not finished on a
        loaded machine (section 6.4). The paths between units have therefore
        not all been timed. Among six finished units, ``ncv_issue`` to
-       ``ncv_vrf`` misses by 63.2 ps at WC.
+       ``ncv_vrf`` missed by 63.2 ps at WC, on netlists of both units that
+       predate their present read request path.
    * - Full-design layout
      - Only ``ncv_ras`` has been laid out (``make pnr UNIT=ncv_ras``). The
        units past 40,000 cells accept only the default configuration, so
@@ -300,9 +301,12 @@ measured figure and the make target that measured it.
        (``syn/README.rst`` section 6.2). Synthesized alone,
        ``ncv_mem_wreng``, ``ncv_mem_stq`` and ``ncv_mem_rd_ids`` meet with
        267.8 ps, 186.0 ps and 198.1 ps left. ``ncv_issue`` misses by
-       176.9 ps from ``flush_i`` to ``select_rob_id_o``, an output only the
-       unit testbench reads; its paths to the address-unit and permutation
-       micro-ops have 51.9 ps and 1.1 ps left. The bottom-up full-design
+       160.2 ps from ``vrf_wb_i`` to ``select_rob_id_o``, an output that is
+       unloaded in the whole design, and meets with 109.3 ps on every other
+       end point. No path runs from ``flush_i`` to the address-unit and
+       permutation micro-ops. Its VRF read request leaves the unit 977 ps
+       into the cycle, 227 ps past the 750 ps share of a path into
+       ``ncv_vrf``. The bottom-up full-design
        run (``make synth-hier``) has not finished, so the paths between units
        are timed only for the six units whose netlists were built, where one
        path from ``ncv_issue`` into ``ncv_vrf`` misses by 63.2 ps. Only

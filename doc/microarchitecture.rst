@@ -150,7 +150,9 @@ retirement map.
 The integer queue feeds the ALU sequencer, the multiply/FP queue the MUL and
 FPU sequencers, the permute queue the permutation unit and the load-store
 queue the address unit in program order. Each queue selects its oldest ready
-entry per cycle.
+entry per cycle. A flush clears only the valid of a selection, so it reaches
+neither the pick nor the payload read, and no queue hands over an entry in a
+flush cycle.
 
 A scoreboard holds one bit per physical register and beat, set by the
 write-back broadcast and cleared when the register is allocated. An issued bit
@@ -275,6 +277,80 @@ cycles. The ALU and MUL sequencers keep four beats, so their forms with three
 vector sources (multiply-add, and forms that merge into the old destination)
 are limited in the same way.
 
+Each slot keeps, for every stream, a flag that beats are left to read and the
+register of its next beat. Both are formed a cycle ahead from the request
+count, the granted read only selecting the new values, and every slot looks
+up the scoreboard bit of its own next beat. A stream then picks the oldest
+slot with beats left and takes that slot's address and written bit, so its
+read request starts at flops and not at a search through the slots. The
+store-data sequencer looks up the next beat of every stored descriptor in
+the same way and picks the head afterwards.
+
+A sequencer counts its free slots without the flush, because no queue hands
+over an entry in a flush cycle. A read returning in that cycle counts as
+present whether or not it is discarded. The flush therefore does not reach
+the ready of a sequencer, and with it the select of a streamed queue.
+
+4.5 Hand-off to the permutation and address units
+-------------------------------------------------
+
+The permutation unit and the address unit take a micro-op in its select
+cycle and decode it in the same cycle. Each queue keeps the fields it
+compares on every entry apart from the payload, which is read through a
+one-hot select. The load-store queue is in order, so only its oldest entry
+can leave. That entry is found a cycle ahead from the next valid and age
+state, and its payload is read through the registered head. The micro-op to
+the address unit thus starts at flops and passes one eight-way select, while
+the wake-up, the store-data room and the flush reach only the valid. The
+permute queue selects its oldest ready entry, which depends on the wake-up of
+the cycle, so its payload is read through the pick. Neither hand-off
+takes an extra cycle.
+
+4.6 Storage
+-----------
+
+An indexed array above 4,096 bits that is read one entry per cycle is built
+from register-file macros. No array of the issue unit is above that bound
+once the fields that are compared on every entry in every cycle (the ROB
+index for the flush, the registers the entry waits on, the first beats and
+the pipe bit) are kept apart from the payload. The following table lists the
+arrays and the reason each is kept in flops.
+
+.. list-table:: Arrays of the issue unit
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Array
+     - Entries x bits
+     - Reason for flops
+   * - Queue keys, each queue
+     - 8 x 99
+     - Wake-up, hold rule and flush compare on every entry in every cycle
+   * - Integer and multiply/FP payloads
+     - 8 x 467
+     - 3,736 bits. The sequencer loads the pick in the select cycle.
+   * - Permute and load-store payloads
+     - 8 x 428
+     - 3,424 bits. The unit takes the micro-op in the select cycle.
+   * - Sequencer slots
+     - 3 x 361
+     - Every slot forms its next read in every cycle, and the group former
+       reads the current slot
+   * - Operand stream buffers
+     - 4 or 6 x 262, mask 2 x 262
+     - At most 1,572 bits each. The head falls through in the cycle its read
+       returns, and every entry is compared with the discarded slots.
+   * - Store descriptors and data beats
+     - 4 x 59, 4 x 271
+     - Every descriptor looks up its next beat, and every entry is compared
+       with the flush
+   * - Scoreboard
+     - 3 x 64
+     - Read by every wake-up and stream in every cycle
+
+A payload kept in a macro would add a cycle to every hand-off, because a
+macro returns its read data in the cycle after the address.
+
 5 Register file
 ===============
 
@@ -289,6 +365,14 @@ Fourteen read ports and five write ports share the banks. Each bank grants
 one read and one write per cycle with rotating priority. Read data appears on
 the port two cycles after the grant, after SECDED decode. Writes are whole
 lane words, because every producer merges old values itself.
+
+The arbiter resolves the ports above the last winner and all ports side by
+side, and the priority mask only selects the result. A bank reads its macros
+whenever a port requests it, because the arbiter then always grants. Every
+port compares its row with the row in the write stage beside the arbiter,
+and the grant picks that result for the write bypass. The write stage is
+copied into the bypass register in every cycle, so the grant reaches no wide
+enable.
 
 A single-bit error is corrected in the read path and reported to RAS. A
 double-bit error marks the lane word poisoned. Poison travels with the data

@@ -73,7 +73,7 @@ target that produced it.
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing. `ncv_mem` missed by 1,614.3 ps before its load read-out was restructured, and the read-out alone now misses by 289.5 ps. `ncv_issue` misses by 176.9 ps on a port-to-port path to an output only its testbench reads | 0 ps | `make synth UNIT=<unit>` |
+| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing. `ncv_mem` missed by 1,614.3 ps before its load read-out was restructured, and the read-out alone now misses by 289.5 ps. `ncv_issue` misses by 160.2 ps on a port-to-port path to an output that is unloaded in the whole design | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 29 of 30, row 25 waived as equivalent (argued, not proved on the present rename stage) | 30, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.8 % lines, 98.1 % branches | 90 % | `make coverage` |
