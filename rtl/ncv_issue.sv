@@ -211,6 +211,7 @@ module ncv_issue
       .data_t (queue_entry_t)
   ) u_int_payload (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (insert[QueueInt]),
       .wr_idx_i (free_idx[QueueInt]),
       .wr_data_i(new_entry),
@@ -223,6 +224,7 @@ module ncv_issue
       .data_t (queue_entry_t)
   ) u_mulfp_payload (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (insert[QueueMulFp]),
       .wr_idx_i (free_idx[QueueMulFp]),
       .wr_data_i(new_entry),
@@ -238,6 +240,7 @@ module ncv_issue
       .data_t (ruop_t)
   ) u_perm_payload (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (insert[QueuePerm]),
       .wr_idx_i (free_idx[QueuePerm]),
       .wr_data_i(issue_uop_i),
@@ -250,6 +253,7 @@ module ncv_issue
       .data_t (ruop_t)
   ) u_ldst_payload (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (insert[QueueLdSt]),
       .wr_idx_i (free_idx[QueueLdSt]),
       .wr_data_i(issue_uop_i),

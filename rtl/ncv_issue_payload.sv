@@ -9,6 +9,7 @@ module ncv_issue_payload #(
     localparam int unsigned IdxW    = $clog2(Entries)
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
     input logic             wr_en_i,
     input logic  [IdxW-1:0] wr_idx_i,
@@ -38,6 +39,7 @@ module ncv_issue_payload #(
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
+  default disable iff (!rst_ni);
 
   assert property ($onehot0(read_i))
   else $error("payload read of more than one entry");
