@@ -89,6 +89,11 @@ The following table lists the failing tests and the reason for each.
      - ``ncv_mem_ldgather`` asserts ``a_walk_rows_taken`` (strided walk
        waits for a row after the last request of its load) at cycle 1536.
        Not traced.
+   * - ``random_spec_s2``
+     - ``ncv_mem_ldold`` asserts ``a_reader_flush`` (old destination reader
+       misses a flush) at cycle 3751. The RTL of commit 8a1e5ef, before the
+       present issue unit, fails in the same way in the same cycle. Not
+       traced.
 
 2 Features not yet verified
 ===========================
