@@ -367,11 +367,29 @@ of them fails a test today.
        are sent with no byte strobe. The load hold of a scatter uses the
        bounding range of its blocks.
    * - Store flush accounting
-     - The store table now counts the address-queue entries and data beats
-       kept at a flush from positions recorded at each store's header and
-       first data beat. The earlier sum over the 32 slots gave a different
-       count at one flush of ``random_spec_s2`` and was followed by the
-       ``a_data_room`` assertion. Its cause was not found.
+     - The store table counts the address-queue entries and data beats kept
+       at a flush from positions recorded at each store's header and first
+       data beat. The earlier count, a sum over the 32 slots, gave a
+       different count at one flush of ``random_spec_s2`` during the change
+       that replaced it (d5f52c1), and the ``a_data_room`` assertion
+       followed. The difference has not been reproduced on committed RTL. A
+       probe over the 32 slots compared the sum with the running counts in
+       every cycle and with the positional count at every flush, and checked
+       each store's data start, its data ROB ID against its header and the
+       header of every first beat. On b4bdd68, the last RTL with the sum
+       (built with the not-built list of its parent, which that commit
+       dropped), it ran on the ``random_spec_s2`` row and ``random_spec``
+       seeds 1 to 40. On ac0641d with the sum put back, it ran on the 69
+       simulator rows of that commit, ``random_spec`` seeds 1 to 300 and
+       seeds 100 to 130 of eight other memory and speculation tests, 578
+       runs in all. No count differed and no slot was found in a wrong
+       state, so the cause is not known. The runs that failed (4 on b4bdd68
+       and 14 on ac0641d) stopped on checks outside the store counts. Both
+       counts are now asserted against the sums over the slots
+       (``doc/microarchitecture.rst`` section 9.3). The memory unit case
+       ``store_flush_accounting`` flushes a store mid-beat, with no beat in
+       and in the cycle of a commit, while the slot ring and both buffers
+       wrap.
    * - Issue-queue area
      - The issue unit holds about 34,800 flops, most of them queue payloads of
        about 600 bits per entry and the six-beat operand streams of the FP

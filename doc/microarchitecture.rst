@@ -931,6 +931,16 @@ keeps those below the first entry and first beat of the oldest flushed store,
 whose positions are recorded when its header and its first data beat arrive.
 The address queue and the walk start of its entries are in ncv_mem_staq.
 
+Both counts are checked in simulation against the slots. In every cycle the
+address queue count, with the entries the drain has already read of its
+current store, must equal the sum of the entry counts of the stores from the
+drain slot to the newest header, and the data buffer count must equal the sum
+of the beat counts of the stores from the free slot to the newest store with
+data. At a flush, the kept entries and beats must equal the same sums over the
+stores older than the oldest flushed one. Each store's entries and beats must
+start where those of the store before it end, and a first data beat must
+belong to the next store header.
+
 A store reports its status once its last request and its last data beat are
 in. Its write limit (vl, or the trapping element) is registered with the
 status, before the store can commit. The lowest active element with a byte

@@ -891,6 +891,53 @@ module ncv_mem_stq
       : data_used_q == '0)
   else $error("data buffer ends differ from the free slot and the newest store with data");
 
+  // Sums over the slots
+  // The address queue and data buffer counts equal the entries and beats
+  // of the stores they hold, summed over the slots. At a flush, the entries
+  // and beats kept by the positional count equal the sum over the stores
+  // older than the oldest flushed one. A slot whose count or start differs
+  // from its store fires here even where the two ends still agree.
+  aq_cnt_t   slot_aq_sum;
+  aq_cnt_t   slot_aq_kept;
+  data_cnt_t slot_data_sum;
+  data_cnt_t slot_data_kept;
+
+  always_comb begin
+    slot_aq_sum    = '0;
+    slot_aq_kept   = '0;
+    slot_data_sum  = '0;
+    slot_data_kept = '0;
+    for (int s = 0; s < StSlots; s++) begin
+      if (slot_rel[s] >= drain_n_q && slot_rel[s] < hdr_n_q) begin
+        slot_aq_sum = slot_aq_sum + aq_count_q[s];
+        if (slot_rel[s] < flush_rel) begin
+          slot_aq_kept = slot_aq_kept + aq_count_q[s];
+        end
+      end
+      if (slot_rel[s] >= free_n_q && slot_rel[s] < data_n_q) begin
+        slot_data_sum = slot_data_sum + data_cnt_t'(data_cnt_q[s]);
+        if (slot_rel[s] < flush_rel) begin
+          slot_data_kept = slot_data_kept + data_cnt_t'(data_cnt_q[s]);
+        end
+      end
+    end
+  end
+
+  a_aq_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aq_used_q + drain_idx_q == slot_aq_sum)
+  else $error("address queue count differs from the sum over the slots");
+
+  a_data_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_used_q == slot_data_sum)
+  else $error("data buffer count differs from the sum over the slots");
+
+  a_flush_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      st_flush |-> aq_start_q[flush_slot] - aq_head_q + drain_idx_q == slot_aq_kept
+      && (!flush_data || data_base_q[flush_slot] - data_head_q == slot_data_kept))
+  else $error("entries or beats kept at a flush differ from the sum over the slots");
+
   for (genvar s = 0; s < StSlots; s++) begin : g_rel_check
     a_slot_rel :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1025,7 +1025,12 @@ module ncv_mem_tb;
   endtask
 
   // Store data beats, in program order
+  // A test can stop the beats of one store before a given beat, and the
+  // beats of a flushed store are withdrawn as the store-data sequencer does.
   int store_order[$];
+  int sb_stop_id = -1;
+  int sb_stop_beat;
+  bit sb_cut[MaxInsns];
 
   initial begin
     bit taken;
@@ -1036,6 +1041,8 @@ module ncv_mem_tb;
       while (store_order.size() != 0) begin
         automatic int id = store_order.pop_front();
         for (int k = 0; k < 2 * int'(insns[id].nregs); k++) begin
+          while (id == sb_stop_id && k == sb_stop_beat && !sb_cut[id]) @(negedge clk);
+          if (sb_cut[id]) break;
           sb_valid  = 1'b1;
           sb.rob_id = rob_id_t'(id);
           sb.beat   = beat_idx_t'(k);
@@ -2146,6 +2153,76 @@ module ncv_mem_tb;
     test_loads(8, 1'b1);
   endtask
 
+  // Store flush accounting
+  // Each round has an older store that is kept, a second one with its status
+  // sent and a 16-beat third one whose beats stop before a drawn beat. A
+  // flush cuts at the second or third store, with the third store mid-beat
+  // or with no beat in, and half of the flushes come in the cycle that
+  // commits the kept store. A fourth store follows and every kept store
+  // must reach memory. Over the rounds the slot ring, the address queue and
+  // the data buffer wrap many times.
+  task automatic test_store_flush_accounting(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      automatic int ids       [4];
+      automatic int cut       = 1 + $urandom_range(1);
+      automatic int stop      = $urandom_range(15);
+      automatic bit in_commit = 1'($urandom_range(1));
+      for (int k = 0; k < 4; k++) begin
+        automatic int lmul   = (k == 2) ? 8 : 1 << $urandom_range(3);
+        automatic int region = (4 * round + k) % 64;
+        ids[k] = new_insn(1'b1, $urandom_range(3), lmul,
+                          64'h1020_0000 + longint'(region) * 64'h1000
+                          + longint'($urandom_range(2047)), 1'($urandom_range(1)), 0);
+      end
+      insns[ids[2]].vl = 64 << (3 - insns[ids[2]].eew);
+
+      for (int k = 0; k < 2; k++) begin
+        store_order.push_back(ids[k]);
+        issue(ids[k]);
+        wait_status(ids[k]);
+        if (insns[ids[k]].status.exc) fail($sformatf("store %0d unexpected exception", ids[k]));
+      end
+      sb_stop_id   = ids[2];
+      sb_stop_beat = stop;
+      store_order.push_back(ids[2]);
+      issue(ids[2]);
+      repeat ($urandom_range(12, 4)) @(posedge clk);
+
+      @(negedge clk);
+      flush = '{valid: 1'b1, all: 1'b0, rob_id: rob_id_t'(ids[cut])};
+      if (in_commit) begin
+        commit          = '0;
+        commit.valid    = 1'b1;
+        commit.is_store = 1'b1;
+        commit.rob_id   = rob_id_t'(ids[0]);
+        aw_allowed += bursts_of[ids[0]];
+        commit_store(ids[0]);
+      end
+      for (int k = cut; k < 3; k++) sb_cut[ids[k]] = 1'b1;
+      @(negedge clk);
+      flush      = '0;
+      commit     = '0;
+      sb_stop_id = -1;
+      if (insns[ids[2]].status_seen) fail($sformatf("store %0d reported mid-beat", ids[2]));
+      if (!in_commit) commit_store_now(ids[0]);
+      if (cut == 2) commit_store_now(ids[1]);
+
+      store_order.push_back(ids[3]);
+      issue(ids[3]);
+      wait_status(ids[3]);
+      if (insns[ids[3]].status.exc) fail($sformatf("store %0d unexpected exception", ids[3]));
+      commit_store_now(ids[3]);
+      wait_idle();
+      for (int k = 0; k < 4; k++) begin
+        sb_cut[ids[k]]     = 1'b0;
+        insns[ids[k]].used = 1'b0;
+      end
+      if (errors != 0) return;
+    end
+    check_memory(64'h1020_0000, 64'h1024_0000);
+    if (aw_seen != aw_allowed) fail("flushed store reached AW");
+  endtask
+
   // AW is mostly refused while stores follow each other, so drain jobs wait
   // in the write engine after the drain has passed their store, and later
   // stores' data fills the buffer behind them
@@ -2614,6 +2691,9 @@ module ncv_mem_tb;
     test_load_buffer_error(1'b0);
     test_load_buffer_error(1'b1);
     $display("RESULT load_buffer_error errors=%0d", errors);
+
+    test_store_flush_accounting(60);
+    $display("RESULT store_flush_accounting errors=%0d", errors);
 
     test_strided_loads(150, 1'b0);
     $display("RESULT strided_loads_unmasked errors=%0d", errors);
