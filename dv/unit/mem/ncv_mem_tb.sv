@@ -1093,6 +1093,12 @@ module ncv_mem_tb;
     return id;
   endfunction
 
+  // A hang ends the run, because every later test would wait out its own
+  // time-out behind it
+  task automatic stop_at_hang();
+    $fatal(1, "ncv_mem_tb stopped at a hang with %0d errors", errors);
+  endtask
+
   task automatic wait_status(int id);
     int unsigned start;
     start = cycle;
@@ -1100,7 +1106,7 @@ module ncv_mem_tb;
       @(posedge clk);
       if (cycle - start > 20000) begin
         fail($sformatf("instruction %0d never completed", id));
-        return;
+        stop_at_hang();
       end
     end
   endtask
@@ -1125,7 +1131,7 @@ module ncv_mem_tb;
       @(posedge clk);
       if (cycle - start > 20000) begin
         fail("memory never idle");
-        return;
+        stop_at_hang();
       end
     end
   endtask
@@ -2546,6 +2552,65 @@ module ncv_mem_tb;
     end
   endtask
 
+  // Two aligned loads, the second flipped in its first row. The last beat
+  // of the first load has that row as its upper neighbour but never uses
+  // it, so the error is counted once, by the second load.
+  task automatic test_load_buffer_neighbour();
+    localparam longint unsigned Base = 64'h7e00_1000;
+    int                     first;
+    int                     second;
+    int                     word_index;
+    int                     hits;
+    int                     found_row;
+    int unsigned            count_before;
+    longint unsigned        block;
+    bit              [63:0] word;
+
+    for (longint unsigned a = Base; a < Base + 1024; a++) begin
+      mem[a]     = 8'($urandom);
+      ref_mem[a] = mem[a];
+    end
+
+    wr_ready_pct     = 0;
+    first            = new_insn(1'b0, 3, 8, Base, 1'b0, 0);
+    insns[first].vl  = 64;
+    second           = new_insn(1'b0, 3, 8, Base + 512, 1'b0, 0);
+    insns[second].vl = 64;
+    block            = (Base + 512) >> 5;
+    word_index       = $urandom_range(3);
+    for (int b = 0; b < 8; b++) word[8*b+:8] = mem[32*block+longint'(8*word_index)+longint'(b)];
+    issue(first);
+    issue(second);
+
+    hits = 0;
+    for (int t = 0; t < 2000 && hits == 0; t++) begin
+      @(posedge clk);
+      for (int row = 0; row < int'(LdRows); row++) begin
+        if (ldb_row(row)[72*word_index+:64] == word) begin
+          hits++;
+          found_row = row;
+        end
+      end
+    end
+    if (hits != 1) fail($sformatf("load data word found %0d times in the buffer", hits));
+
+    count_before = ras_count[RasLdbCe];
+    @(negedge clk);
+    ldb_flip(found_row, 72 * word_index + $urandom_range(63));
+    wr_ready_pct = 80;
+    wait_status(first);
+    wait_status(second);
+    check_load(first);
+    check_load(second);
+    insns[first].used  = 1'b0;
+    insns[second].used = 1'b0;
+    ras_expect[RasLdbCe]++;
+    if (ras_count[RasLdbCe] != count_before + 1) begin
+      fail($sformatf("corrected load buffer error counted %0d times",
+                     ras_count[RasLdbCe] - count_before));
+    end
+  endtask
+
   initial begin
     automatic int unsigned cycles;
     rst_n        = 1'b0;
@@ -2679,6 +2744,8 @@ module ncv_mem_tb;
     $display("RESULT vluxei64_m8_stream elements=1024 cycles=%0d errors=%0d", cycles, errors);
     test_old_chain(16, cycles);
     $display("RESULT vluxei64_m8_chain elements=1024 cycles=%0d errors=%0d", cycles, errors);
+    test_load_buffer_neighbour();
+    $display("RESULT load_buffer_neighbour errors=%0d", errors);
 
     for (int c = 0; c < NumRasClasses; c++) begin
       if (ras_count[c] != ras_expect[c]) begin
