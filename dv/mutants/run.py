@@ -9,6 +9,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -122,12 +123,15 @@ def apply(copy, file_path, number, old, new):
 
 def shell(command, folder, log, limit):
     start = time.time()
+    process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True)
     try:
-        result = subprocess.run(["bash", "-c", command], cwd=folder, stdout=log,
-                                stderr=subprocess.STDOUT, timeout=limit, check=False,
-                                start_new_session=True)
-        code = result.returncode
+        code = process.wait(timeout=limit)
     except subprocess.TimeoutExpired:
+        # The whole group is ended, because a simulator started under make
+        # would otherwise outlive its shell
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
         code = None
     return code, time.time() - start
 
