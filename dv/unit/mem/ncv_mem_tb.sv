@@ -563,16 +563,22 @@ module ncv_mem_tb;
   // Called at a falling edge. Ready is sampled just before the rising edge,
   // and the task returns at the falling edge after the transfer was taken.
   task automatic send(lsu_xfer_t xfer, int rows);
-    bit taken;
+    bit          taken;
+    int unsigned start;
     lsu_valid   = 1'b1;
     lsu_xfer    = xfer;
     alloc_valid = rows > 0;
     alloc_count = 3'(rows);
+    start = cycle;
     do begin
       #4;
       taken = lsu_ready;
       @(negedge clk);
       alloc_valid = 1'b0;
+      if (cycle - start > 20000) begin
+        fail("transfer never accepted");
+        stop_at_hang();
+      end
     end while (!taken);
     lsu_valid = 1'b0;
   endtask
@@ -2762,10 +2768,14 @@ module ncv_mem_tb;
     $finish;
   end
 
+  // Run watchdog
+  // The whole run takes about 200,000 cycles. A hang in a wait without its
+  // own bound is stopped at ten times that, well before the mutation run's
+  // wall-clock limit.
   initial begin
-    #50ms;
-    $display("FAIL ncv_mem watchdog");
-    $finish;
+    wait (cycle >= 2_000_000);
+    $display("FAIL ncv_mem watchdog at cycle %0d", cycle);
+    stop_at_hang();
   end
 
 endmodule
