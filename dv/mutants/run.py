@@ -208,8 +208,8 @@ def main():
     if len(waived) > 2:
         raise SystemExit("at most two mutants may be waived")
     if options.only:
-        wanted = set(options.only.split(","))
-        rows = [row for row in rows if row[0] in wanted]
+        wanted = options.only.split(",")
+        rows = sorted((row for row in rows if row[0] in wanted), key=lambda row: wanted.index(row[0]))
     started = time.time()
 
     # Unmutated tests
