@@ -308,10 +308,13 @@ measured figure and the make target that measured it.
        path from ``ncv_issue`` into ``ncv_vrf`` misses by 63.2 ps. Only
        ``ncv_ras`` has been laid out (``syn/README.rst``).
    * - Mutants
-     - 29 of 30 killed
-     - Meets the target (``make mutants``, in CI). Row 25 survives and is
-       waived as equivalent by argument. ``eqy`` proved it on the earlier
-       rename stage but fails on 21 of 1,599 partitions of the present one.
+     - 52 of the 53 run killed
+     - Meets the target on the rows run (``make mutants``, in CI). Every
+       targeted row is killed. Row 25 survives and is waived as equivalent
+       by argument. ``eqy`` proved it on the earlier rename stage but fails
+       on 21 of 1,599 partitions of the present one. Row 28 (top-level test)
+       was not run on the present tree, and the time of a whole run under
+       ``.ci/run`` with both tables has not been measured.
    * - Coverage
      - 99.8 % lines, 98.1 % branches
      - Meets 90 % of each (``make coverage``, top-level suite only, failing

@@ -564,7 +564,43 @@ The VRF write of a loaded word is taken as the edge before the first cycle in
 which the word appears in a macro. Every 8-byte word of the stream is random,
 so its first appearance identifies it.
 
-6 Not covered
+6 Mutation Test
+===============
+
+The strength of the unit testbenches is measured with deliberate test bugs
+(mutants), each applied to its own copy of the RTL and never to ``rtl/``.
+``dv/mutants/table.tsv`` holds 30 rows drawn over every unit, and
+``dv/mutants/targeted.tsv`` holds 24 rows drawn over the logic added after
+it (scatters, segment forms, fault-only-first trimming, gather coalescing,
+the load hold, the gather read-out, the FP reduction adder and the RAS
+classes). ``make mutants`` runs in CI. A row is killed only when its test
+fails by a check, an assertion or a testbench cycle bound. A build error, a
+crash or the wall-clock limit is not a kill. At most two surviving rows of
+both tables are waived, each with its reason. The drawing rules, the tests
+of each unit and the per-row results are given in ``dv/mutants/README.rst``.
+
+The following table gives the result of ``make mutants MUTANT_JOBS=2`` on
+commit ``dc89f56`` (row 43 and the unit rows) and ``b3cdfe4`` (the other
+targeted rows).
+
+.. list-table:: Mutation results
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Table
+     - Killed
+     - Note
+   * - ``targeted.tsv``
+     - 24 of 24
+     - None waived. Rows 43 and 53 are killed by the memory bench's bound
+       on a transfer that is never accepted.
+   * - ``table.tsv``
+     - 28 of the 29 run
+     - Row 25 survives and is waived as equivalent by argument, the only
+       waiver of both tables. Row 28, run by a top-level test, was not run
+       on the present tree.
+
+7 Not covered
 =============
 
 The following are not covered by any passing top-level test.

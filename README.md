@@ -75,7 +75,7 @@ target that produced it.
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
 | Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing. `ncv_mem` missed by 1,614.3 ps before its load read-out was restructured, and the read-out alone now misses by 289.5 ps. `ncv_issue` misses by 176.9 ps on a port-to-port path to an output only its testbench reads | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of the free list, commit order and AXI ID pools at small sizes | 8 passed (one bounded at 7 cycles) | all pass | `make formal` |
-| Deliberate test bugs (mutants) killed | 29 of 30, row 25 waived as equivalent (argued, not proved on the present rename stage) | 30, at most two waived | `make mutants` |
+| Deliberate test bugs (mutants) killed | 52 of the 53 run on the present tree (24 of 24 targeted rows), row 25 waived as equivalent (argued, not proved on the present rename stage), row 28 not run again | 54, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.8 % lines, 98.1 % branches | 90 % | `make coverage` |
 | Layout of `ncv_ras` | routed, 0 DRC, setup 594 / 896 ps and hold 33 / 17 ps at WC / BC | no negative slack | `make pnr UNIT=ncv_ras` |
 
@@ -104,7 +104,7 @@ make -k lint test elab formal mutants MUTANT_JOBS=4
 
 `.ci/run` installs what the checks need and runs this command. `make formal`
 runs the SymbiYosys proofs in `formal/`, and `make mutants` applies each
-deliberate test bug of `dv/mutants/table.tsv` to a copy of the RTL and runs
+deliberate test bug of `dv/mutants/table.tsv` and `dv/mutants/targeted.tsv` to a copy of the RTL and runs
 its test. `make model` runs the Murphi models, `make coverage` measures line
 and branch coverage of the top-level suite, and `make synth` and `make pnr`
 run the implementation flow (`make synth-hier` synthesizes the units one at
