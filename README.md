@@ -99,7 +99,7 @@ run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
 The test command is
 
 ```
-make -k lint test elab formal mutants FORMAL_JOBS=4 MUTANT_JOBS=4
+make -k lint test elab formal mutants FORMAL_JOBS=4 MUTANT_JOBS=6
 ```
 
 `.ci/run` installs what the checks need and runs this command. `make formal`
