@@ -358,6 +358,13 @@ of them fails a test today.
        ``store_flush_accounting`` flushes a store mid-beat, with no beat in
        and in the cycle of a commit, while the slot ring and both buffers
        wrap.
+   * - Integer unit netlist
+     - ``ncv_ialu`` is synthesized with the front end's instance caching
+       (``SLANG_ARGS_ncv_ialu`` in ``syn/syn.mk``), so the four lanes of each
+       kind share one module. The option is marked experimental by the front
+       end. The netlist was checked only by comparing the cell counts by type
+       of the coarse netlist with and without it, not by an equivalence proof
+       or a gate-level simulation.
    * - Issue-queue area
      - The issue unit holds about 34,800 flops, most of them queue payloads of
        about 600 bits per entry and the six-beat operand streams of the FP
