@@ -107,9 +107,28 @@ not define them for that case.
 The memory tests count the committed accesses of each form and fail when a
 form they aim at was never committed.
 
-Every test ends with a failure when 20,000 cycles pass without a completion or
-a commit, or after 200,000 cycles. RTL assertions stay enabled and stop the
+By default a test fails when 20,000 cycles pass without a completion or a
+commit, or after 200,000 cycles. Tests with long programs raise these bounds,
+as the following table gives. RTL assertions stay enabled and stop the
 simulation.
+
+.. list-table:: Raised cycle bounds
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Tests
+     - Cycle limit
+     - Stall bound
+   * - The four ``mem_matrix`` tests, ``reset_traffic_stores``,
+       ``mem_faults_forms``, ``store_load_order``, ``gather_index_widths``
+     - 2,000,000
+     - 20,000
+   * - ``mem_backpressure``
+     - 2,000,000
+     - 60,000
+   * - ``fault_first_gather``
+     - 1,000,000
+     - 20,000
 
 The register ownership checker ``ncv_reg_owner_check`` is bound into
 ``ncv_top`` by ``ncv_tb``, so it runs in every top-level test. It reads the
@@ -208,10 +227,19 @@ checks. Rows that differ only in the seed share a line.
      - As ``random_int_s1`` with only the permutation instructions
    * - ``random_fp_s1``
      - 300 random FP instructions at SEW 32 and 64 with rounding modes 0 to 4
-   * - ``random_mem_s1``, ``random_mem_s2``, ``random_mem_s3``
+   * - ``random_mem_s1``, ``random_mem_s2``, ``random_mem_s3``,
+       ``random_mem_s21``, ``random_mem_s25``, ``random_mem_s29``,
+       ``random_mem_s38``, ``random_mem_s42``, ``random_mem_s43``,
+       ``random_mem_s48``, ``random_mem_s50``, ``random_mem_s58``,
+       ``random_mem_s59``, ``random_mem_s94``, ``random_mem_s113``,
+       ``random_mem_s123``
      - Random loads and stores of every form with page faults,
        write-protected pages and TLB flushes, each form executed at least once
-   * - ``random_spec_s1``, ``random_spec_s2``
+   * - ``random_spec_s1``, ``random_spec_s2``, ``random_spec_s17``,
+       ``random_spec_s22``, ``random_spec_s42``, ``random_spec_s47``,
+       ``random_spec_s91``, ``random_spec_s93``, ``random_spec_s111``,
+       ``random_spec_s113``, ``random_spec_s117``, ``random_spec_s200``,
+       ``random_spec_s209``, ``random_spec_s217``, ``random_spec_s255``
      - Random loads, stores and integer instructions with branches,
        wrong-path instructions, kills and kill-all
    * - ``fault_first``
@@ -231,7 +259,7 @@ checks. Rows that differ only in the seed share a line.
    * - ``kill_gather``
      - Kill while an indexed load has returned part of its data, then the
        same region read on the correct path
-   * - ``commit_resolve_kill``
+   * - ``commit_resolve_kill_s1``, ``commit_resolve_kill_s2``
      - Each of the 20 legal cycles with two or more of commit, resolve,
        kill and kill-all (interface section 5.3) driven twice on a window
        of its own, with wrong-path instructions behind every killed tag.
@@ -245,7 +273,8 @@ checks. Rows that differ only in the seed share a line.
        ``spike_transpose``, ``spike_segment``, ``spike_compress``,
        ``spike_reductions``, ``spike_strlen``
      - The kernel of the same name replayed from its Spike trace and compared
-       with the trace
+       with the trace. ``kernel_scatter_segment`` has no row of its own and is
+       checked only against the model in ``model_vs_spike``.
    * - ``bw_vle64``, ``bw_vse64``, ``fma_chain``, ``gather``,
        ``kill_latency``, ``reads_outstanding``
      - Targets of section 5
@@ -306,7 +335,8 @@ checks. Rows that differ only in the seed share a line.
    * - ``random_fp_reduction_spec_s1``
      - ``random_fp_reduction_s1`` with branches and wrong-path FP reductions
        and arithmetic
-   * - ``random_fp_reduction_kill_all_s2``
+   * - ``random_fp_reduction_kill_all_s2``,
+       ``random_fp_reduction_kill_all_s204``
      - ``random_fp_reduction_spec_s1`` with kill-all at random cycles
    * - ``mem_strided_s1``, ``mem_strided_s2``
      - Strided loads and stores at every EEW and LMUL with zero, negative, odd
@@ -320,7 +350,7 @@ checks. Rows that differ only in the seed share a line.
    * - ``mem_faults``
      - Page faults, access faults, SLVERR and DECERR at element 0 and at a
        later element of each form, each restarted from vstart
-   * - ``poison_index``
+   * - ``poison_index``, ``poison_index_s245``
      - Poisoned index word of a gather and an ordered scatter (cause 19 at
        the element, nothing sent for it)
    * - ``poison_store``
@@ -334,18 +364,22 @@ checks. Rows that differ only in the seed share a line.
      - As ``mem_matrix_strided_s1`` for ordered and unordered gathers and
        scatters at every index EEW and every LMUL
    * - ``mem_matrix_segment_s1``, ``mem_matrix_segment_s2``,
-       ``mem_matrix_segment_s3``, ``mem_matrix_segment_s8``
+       ``mem_matrix_segment_s3``, ``mem_matrix_segment_s8``,
+       ``mem_matrix_segment_s48``
      - As ``mem_matrix_strided_s1`` for unit-stride and strided segment
        loads and stores, with a random legal field count at each point
    * - ``mem_matrix_segment_indexed_s1``
      - As ``mem_matrix_segment_s1`` for ordered and unordered indexed segment
        loads and stores
    * - ``mem_backpressure_s1``, ``mem_backpressure_s2``,
-       ``mem_backpressure_s4``
+       ``mem_backpressure_s4``, ``mem_backpressure_s54``,
+       ``mem_backpressure_s63``, ``mem_backpressure_waw_s21``,
+       ``mem_backpressure_waw_s48``, ``mem_backpressure_waw_s63``
      - Every load and store form, six times each, with AR, AW and W ready one
        cycle in four, R and B idle six cycles in ten, latency 1 to 300
        cycles, a slow MMU, TLB flushes, two faulting pages and two read error
-       blocks (``mem_backpressure_s2`` with ``+w_after_aw``)
+       blocks (``mem_backpressure_s2`` and the ``waw`` rows with
+       ``+w_after_aw``)
    * - ``mem_faults_forms``
      - Page fault, access fault, SLVERR and DECERR at element 0 and at a
        later element of an ordered gather, an unordered scatter, strided and
@@ -359,7 +393,12 @@ checks. Rows that differ only in the seed share a line.
        element, a segment form, and masked-off elements before the fault,
        beside gathers with a fault at the same elements
    * - ``reset_traffic_stores``, ``reset_traffic_stores_s4``,
-       ``reset_traffic_stores_s9``
+       ``reset_traffic_stores_s9``, ``reset_traffic_stores_s27``,
+       ``reset_traffic_stores_s48``, ``reset_traffic_stores_s49``,
+       ``reset_traffic_stores_s51``, ``reset_traffic_stores_s62``,
+       ``reset_traffic_stores_s68``, ``reset_traffic_stores_s70``,
+       ``reset_traffic_stores_s90``, ``reset_traffic_stores_s93``,
+       ``reset_traffic_stores_s94``, ``reset_traffic_stores_s108``
      - Unit and interconnect reset while stores of every form wait for
        commit and loads of every form have reads outstanding, then an APB
        access in the first cycle and a checked run of every form with
@@ -426,6 +465,73 @@ way the case is built (the page, block and element of the fault) and is
 checked in addition to the model's completion. A SLVERR or DECERR on a write
 is not precise, so those store cases check the count of ``WR_ERR`` events
 instead of a trap.
+
+3.1 Unit testbenches
+--------------------
+
+``make test`` also runs the unit testbench of every unit before the
+top-level rows. Each testbench drives the unit's own ports and compares with
+a model or reference of its own. The following table lists them with the
+make target that runs each one.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Make target
+     - Testbenches
+     - Content
+   * - ``unit-agu``
+     - ``ncv_agu_tb``
+     - Address unit bursts, translation, TLB misses, poisoned masks and
+       indices, and flushes against a model
+   * - ``unit-dispatch``
+     - ``ncv_dispatch_tb``
+     - Decode and legality cases, front-end kills and resolves
+   * - ``test-fpu-fma``, ``test-fpu-unit``
+     - ``tb_fpu_fma``, ``tb_fpu``
+     - Lane FMA against the SoftFloat vectors of ``dv/tests/cases/``, and
+       ``ncv_fpu`` instruction sequences with backpressure, kills and reset
+   * - ``unit-fpu_divsqrt``
+     - ``tb_fpu_divsqrt``
+     - FP divide and square-root lane at one and two steps per cycle against
+       SoftFloat vectors and the model
+   * - ``unit-fpu_misc``
+     - ``tb_fpu_misc``
+     - FP compare, sign, class, estimate and convert pipes against SoftFloat
+       vectors and the model
+   * - ``unit-ialu``
+     - ``alu_lane``, ``mul_lane``, ``div_lane``, ``ialu_tb``
+     - Each integer lane against a C++ model, then random instructions at the
+       beat ports of ``ncv_ialu``
+   * - ``unit-issue``
+     - ``tb_issue``, ``tb_issue_chain``
+     - Random and directed issue traffic with the issued-bit wake-up rule
+       checked on every selection, and chained consumers behind a held load
+       that must leave the FPU sequencer to an older instruction
+   * - ``unit-mem``
+     - ``ncv_mem_tb``, ``ncv_mem_rd_ids_tb``, ``ncv_mem_wr_ids_tb``
+     - Memory engines against a byte-level reference (load hold, faults,
+       watchdog, memory idle, ``flush_ring_wrap``,
+       ``store_flush_accounting``), and the read and write ID pools
+   * - ``unit-perm``
+     - ``perm_tb``, ``fadd_tb``
+     - Random permutation, mask, slide, reduction and flush runs against
+       ``perm_model_pkg``, and a SoftFloat sweep of the FP reduction adder
+   * - ``unit-ram``
+     - ``ncv_ram_tb``
+     - RAM wrapper configurations, random traffic and bit flips
+   * - ``unit-ras``
+     - ``ncv_ras_tb``
+     - RAS registers, counters, log and interrupt (RAS registers
+       specification, section 8)
+   * - ``unit-rename``
+     - ``ncv_rename_tb``, ``ncv_rob_tb``
+     - Random rename, commit, tag kills, resolves and kill-all, and ROB
+       reporting, commit and flush, each against a model
+   * - ``unit-secded``
+     - ``ncv_secded_tb``
+     - Single-bit, double-bit and poison cases of the SECDED code
 
 4 Cover points
 ==============
@@ -498,7 +604,7 @@ one. A case counts as covered only when a passing test reaches it.
    * - Reset while stores wait for commit and reads are outstanding
      - ``reset_traffic_stores``
      - Covered. A reset while committed stores are still being written is
-       not tested, as section 6 states.
+       not tested, as section 8 states.
    * - Every legal cycle with two or more of commit, resolve, kill and
        kill-all (interface section 5.3)
      - ``commit_resolve_kill_s1``, ``commit_resolve_kill_s2``
@@ -582,8 +688,11 @@ of the code that the SECDED unit test also uses.
 
 The targets are measured against the fixed memory mode (40 cycles from AR or AW
 handshake to the first R beat or B, no backpressure), with the host committing
-in the completion cycle. The following table gives the definition of each
-figure and its result from ``make test``.
+in the completion cycle. Each figure is printed by its row of ``make test``.
+The results below are those recorded in the project documents at commit
+23edc7f. The RTL has changed since then, and the figures have not been
+measured again on the present tree. The following table gives the definition
+of each figure, its target and that result.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -602,7 +711,7 @@ figure and its result from ``make test``.
      - 32 ``vse64.v`` at LMUL 8 over 16 KiB, from the first dispatch to the
        last accepted W beat
      - >= 90 %
-     - 94.3 % (543 cycles), met
+     - 94.1 % (544 cycles), met
    * - ``kill_latency``
      - Cycles from the kill cycle to the cycle in which the first
        correct-path instruction is selected from its queue, with 48 reads
@@ -618,19 +727,22 @@ figure and its result from ``make test``.
      - ``vluxei64.v`` at SEW 64 and LMUL 8, indices uniform over 1 MiB, TLB
        hits, in elements per cycle to the VRF write of the last word
      - >= 0.75
-     - 0.556, not met (0.477 for the simple loop)
+     - 0.768 with the index registers loaded two gathers ahead, met. The
+       simple loop, with each index load right before its gather, reaches
+       0.474.
    * - ``reads_outstanding``
      - Most AR IDs outstanding for a stream of ``vle64.v`` at LMUL 2 and for
        one ``vluxei64.v`` at LMUL 8, with memory answering after 400 cycles
      - 48
-     - 15 for the stream, not met. 48 for the gather, met.
+     - 16 for the stream, not met (a failing test of the known issues). 48
+       for the gather, met.
 
 The VRF write of a loaded word is taken as the edge before the first cycle in
 which the word appears in a macro. Every 8-byte word of the stream is random,
 so its first appearance identifies it.
 
-6 Formal Proofs
-========
+6 Formal proofs
+===============
 
 ``make formal`` runs the SymbiYosys proofs of ``formal/``. Each proof places
 one unit at a reduced size in a wrapper that compares it with a reference
@@ -681,8 +793,8 @@ register is free, mapped or awaits release exactly once, in the retirement
 state, in the speculative state and in the state kept by every open
 checkpoint. The ownership checker of section 1 checks the same partition at
 the product size in every top-level test.
-=======
-7 Mutation Test
+
+7 Mutation test
 ===============
 
 The strength of the unit testbenches is measured with deliberate test bugs
