@@ -37,10 +37,11 @@ The following table lists the units.
    * - ``ncv_ialu``
      - ALU with fixed point, 64x64 multiply-accumulate, iterative divider
    * - ``ncv_fpu``
-     - FP64 and dual FP32 FMA
+     - FP64 and dual FP32 FMA, compare, sign, class, estimate and convert
+       pipes, iterative divide and square root
    * - ``ncv_perm``
-     - Byte crossbar and two-beat funnel, slides, scalar moves, integer
-       reductions
+     - Byte crossbar and two-beat funnel, slides, gathers, compress, scalar
+       moves, mask operations, integer and FP reductions
    * - ``ncv_agu``
      - Element addresses, micro-TLB and MMU port
    * - ``ncv_mem``
@@ -391,7 +392,11 @@ functional unit, P >= t_i / (t - C_i - t_p), with t = 2.5 ns and
 C_i + t_p = 0.3 ns. Where the table gives a measured t_i, it is the delay of
 the unpipelined lane function after Yosys and ABC mapping onto the ASAP7 RVT
 cells at the slow corner, timed by OpenSTA with ideal wires and a 3.9 fF load.
-The other figures are the planning estimates.
+These delays were measured by a synthesis of each lane function alone,
+outside the make targets, on the RTL of commit 1145869 (integer pipes) and
+commit e8d0282 (FP pipes). No make target reproduces them, and they have not
+been measured again on later RTL. The other figures are the planning
+estimates.
 
 .. list-table:: Pipe stages
    :header-rows: 1
@@ -1247,13 +1252,15 @@ cycle 3. An empty write queue now offers the aligned beat in the cycle of the
 align, so d stays at 5 cycles and the loop at 15 + 5 + 3 + 40 = 63 cycles.
 A buffer read after the row is marked filled, or an AR register behind the
 channel register, would each add a cycle to the loop, which is why neither
-is there. No further stage may be added on this path. A read-out that
-selected from the registered row states alone took 572 cycles in
-``bw_vle64`` (89.5 %), which is why the row of the registered R beat is
-compared in the cycle of its lookup (section 9.2).
+is there. No further stage may be added on this path. An earlier read-out
+that selected from the registered row states alone took 572 cycles in
+``bw_vle64`` (89.5 %, ``make test``, recorded at commit f06ef76), which is
+why the row of the registered R beat is compared in the cycle of its lookup
+(section 9.2).
 
-The following table gives the stream figures, measured with the R entry
-register and the counters of section 9.2 in place.
+The following table gives the stream figures as they were recorded at
+commit fc12bd9, with the R entry register and the counters of section 9.2 in
+place. They have not been measured again on later RTL.
 
 .. list-table:: Load stream figures
    :header-rows: 1
