@@ -5,18 +5,21 @@ Design Review Findings
 1 Findings
 ==========
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second review worked further cases through
-the plan. Each finding below was shown with a concrete failing case. The table
-gives the case, its severity, the fix that the design carries and the test or
-run that covers it. A test named here is part of ``make test`` and a model
-named here runs in ``make model``. A named top-level test that still fails is
-listed with its reason in the known issues, so the entry covers the finding
-only once that test passes.
+The architecture was reviewed against the requirements before design work,
+and a second review worked further cases through the design. Each finding
+below was shown with a concrete failing case. The table gives the case, its
+severity, the fix that the design carries and the test or run that covers
+it. A top-level test named here is a row of ``make test``. A unit test is
+named by the make target that runs it, which ``make test`` also runs
+(verification plan, section 3.1). A Murphi model named here is run by
+``make model``, which is not part of CI. A named top-level test that still
+fails is listed with its reason in the known issues, so the entry covers the
+finding only once that test passes. None of the tests named here is listed
+there. Where no test reaches the failing case itself, the entry says so.
 
 .. list-table:: Review findings
    :header-rows: 1
-   :widths: 6 8 40 30 16
+   :widths: 6 8 32 28 26
 
    * - No.
      - Severity
@@ -33,7 +36,10 @@ only once that test passes.
        stored in every checkpoint named. Resolve frees a checkpoint, a kill
        frees the killed and every younger checkpoint, and a tag is reused
        only after it was resolved or killed.
-     - Rename and ROB unit tests (``make -C dv/unit/rename test``: tag kills, resolves, kill-all); top-level ``random_spec_s1`` and ``random_spec_s2`` (wrong-path instructions and kills)
+     - ``unit-rename`` (tag kills, resolves and kill-all against a model).
+       Top-level ``random_spec_s1`` and ``random_spec_s2`` (wrong-path
+       instructions and kills) and ``commit_resolve_kill_s1`` and
+       ``commit_resolve_kill_s2``.
    * - R2
      - critical
      - A killed multiply still in its pipe wrote a register that the kill had
@@ -44,7 +50,12 @@ only once that test passes.
        its ROB id, and the Write stage drops beats of discarded instructions
        without a scoreboard update. Iterative units and the load read-out
        abort on a kill.
-     - ROB unit test (reporting only after the last write-back); top-level ``kill_gather``, ``r2_kill_producer`` (a multiply, divide, FP divide or load killed in flight while a load and its consumer take its registers) and ``r2_report_last_write`` (no completion before the last register write of loads, divides and chained FMAs)
+     - ``unit-rename`` (the ROB reports an entry only after its last
+       write-back). Top-level ``kill_gather``, ``r2_kill_producer`` (a
+       multiply, divide, FP divide or load killed in flight while a load and
+       its consumer take its registers) and ``r2_report_last_write`` (no
+       completion before the last register write of loads, divides and
+       chained FMAs).
    * - R3
      - critical
      - Mixed LMUL: an LMUL 2 add reading {v8, v9} was selected while the
@@ -53,7 +64,10 @@ only once that test passes.
      - An issued bit per physical register, set when its producer is
        selected. An entry wakes only when every register of its source groups
        has an issued producer and the first beat it needs is written.
-     - Issue unit test (``make -C dv/unit/issue test``), which checks the issued-bit wake-up rule on every selection; top-level ``r3_mixed_lmul`` (LMUL 1, 2 and 4 consumers of a group with one producer waiting for a load, in the same and in another queue)
+     - ``unit-issue`` (``tb_issue`` checks the issued-bit wake-up rule on
+       every selection). Top-level ``r3_mixed_lmul`` (LMUL 1, 2 and 4
+       consumers of a group with one producer waiting for a load, in the
+       same and in another queue).
    * - R4
      - critical
      - A byte-strided store of 512 elements needed 512 one-beat writes
@@ -62,9 +76,9 @@ only once that test passes.
      - Store data is kept as register beats (at most 16 per store) and a
        512-entry store address queue holds one translated entry per element,
        segment or burst.
-     - Not covered as stated: strided stores run at every EEW and LMUL in
+     - Not covered as stated. Strided stores run at every EEW and LMUL in
        ``mem_strided_s1`` and ``mem_matrix_strided_s1``, but no test places
-       512 one-beat writes of a single store
+       512 one-beat writes of a single store.
    * - R5
      - critical
      - A double-bit error in an index word of a scatter sent clean data to a
@@ -73,7 +87,10 @@ only once that test passes.
      - An element whose address, index or mask bit comes from a poisoned word
        faults with cause 19, sends no AXI transaction and sets vstart to its
        index.
-     - Address-unit unit test (poisoned mask word faults with cause 19); top-level ``poison_index`` (a gather and an ordered scatter with a poisoned index word)
+     - ``unit-agu`` (poisoned mask and index words fault with cause 19).
+       Top-level ``poison_index`` (a gather and an ordered scatter with a
+       poisoned index word). No top-level test poisons a mask word of a
+       memory access.
    * - R6
      - major
      - A gather that used its destination as index faulted at element 3 while
@@ -83,7 +100,9 @@ only once that test passes.
      - On a trap or trim at element i, requests past i are dropped and every
        remaining destination beat is written once, with loaded elements below
        i and old values at and past i.
-     - Memory-engine unit test (``make -C dv/unit/mem test``: translation and RRESP faults, every destination beat written once); top-level ``axi_errors``
+     - ``unit-mem`` (translation and RRESP faults, each destination beat
+       written exactly once). Top-level ``axi_errors``, ``mem_faults`` and
+       ``mem_faults_forms``.
    * - R7
      - major
      - A parked store element let a younger load to the same address issue
@@ -92,7 +111,10 @@ only once that test passes.
      - Load-buffer rows are allocated at element generation, before
        translation. A load waits while an older store has an untranslated
        element.
-     - Memory-engine unit test (a load waits for an older overlapping store); address-unit unit test (a parked store burst holds younger loads); ``store_order.m``
+     - ``unit-mem`` (a load waits for an older overlapping store).
+       ``unit-agu`` (no header before the last translated request of the
+       instruction before it). ``store_order.m``. Top-level
+       ``store_load_order_s1``.
    * - R8
      - major
      - A store whose B response was lost held a younger load to the same
@@ -100,7 +122,9 @@ only once that test passes.
      - A write time-out releases the holds that the write placed, and the
        event is logged with its address. Quarantined IDs do not hold memory
        idle low.
-     - Memory-engine unit test (lost B, write time-out, memory idle); top-level ``watchdog``
+     - ``unit-mem`` (lost B, write time-out, memory idle). Top-level
+       ``watchdog`` loses a read response only, so no top-level test loses a
+       B response.
    * - R9
      - major
      - The load bandwidth loop was budgeted without the rename-to-AR and
@@ -108,40 +132,46 @@ only once that test passes.
      - The loop is budgeted as 15 + d + a + 40 <= 64 with d = 5 and a = 3.
        Loads without vector sources skip the Read stage, and no stage may be
        added on that path.
-     - Top-level ``bw_vle64`` (prints the figure against the target)
+     - Top-level ``bw_vle64``, which prints the figure against the target
+       (90.8 %, recorded at commit 23edc7f, verification plan section 5).
    * - R10
      - major
      - Stores that woke on their data blocked the in-order load-store queue
        in a copy loop, giving about a third of the bandwidth.
      - Stores wake on their address operands and a separate store-data
        sequencer chains on the data.
-     - Issue unit test (store-data sequencer); top-level ``copy_m8``
+     - ``unit-issue`` (store-data sequencer). Top-level ``copy_m8`` checks
+       the results of a copy loop, but no test measures its bandwidth.
    * - R11
      - major
      - Consecutive stores sharing a 32-byte block waited for each other's B
        response and lost about a quarter of the bandwidth.
      - Overlap is tested on byte strobes and a truly overlapping write is
        sent on the AWID of the write it overlaps.
-     - Write ID pool unit test (adjacent stores chained on one AWID); ``store_order.m``
+     - ``unit-mem`` (``ncv_mem_wr_ids_tb`` chains adjacent stores on one
+       AWID). ``store_order.m``. No test measures the bandwidth of stores
+       that share a block.
    * - R12
      - minor
      - A scalar move at vl = 0 returned no scalar.
      - Scalar results are returned at vl = 0 (element 0, 0 for vcpop.m, all
        ones for vfirst.m).
-     - Top-level ``vl_zero_vstart``
+     - Top-level ``vl_zero_vstart``.
    * - R13
      - minor
      - Reporting stopped after an excepting instruction until it was
        committed, so it never resumed if a kill removed that instruction.
      - Reporting resumes when the instruction is committed or killed.
-     - ROB unit test (reporting blocked behind a stop entry, resumed on commit or kill)
+     - ``unit-rename`` (the ROB blocks reporting behind a stop entry and
+       resumes on commit or kill).
    * - R14
      - minor
      - A unit reset on the shared interconnect could leave responses
        outstanding that later arrived on reused IDs.
      - A unit reset alone is allowed only when memory idle is high. A
        response whose ID is free is dropped and counted.
-     - Read ID pool unit test (responses for free and quarantined IDs); ``axi_ids.m``
+     - ``unit-mem`` (``ncv_mem_rd_ids_tb``, responses for free and
+       quarantined IDs). ``axi_ids.m``. Top-level ``reset_traffic``.
    * - S1
      - critical
      - A consumer chained on a load took the FMA sequencer and waited for a
@@ -150,7 +180,9 @@ only once that test passes.
      - A consumer of a load that has not written its whole group takes a
        sequencer only when no older instruction for that pipe waits in its
        queue.
-     - Issue unit test ``tb_issue_chain`` (fails on the design before the fix)
+     - ``unit-issue`` (``tb_issue_chain``: an older FP add must get the FPU
+       sequencer ahead of chained consumers that woke earlier, or the store
+       it holds never commits).
    * - S2
      - major
      - A burst that overlapped two outstanding writes on different AWIDs
@@ -158,7 +190,8 @@ only once that test passes.
        older write after it and leave stale data.
      - A write that overlaps outstanding writes on two or more AWIDs is held
        until at most one of them remains, and is sent on that AWID.
-     - Write ID pool unit test (counterexample of ``store_order.m``); ``store_order.m``
+     - ``unit-mem`` (``ncv_mem_wr_ids_tb`` replays the counterexample of
+       ``store_order.m``). ``store_order.m``.
    * - S3
      - major
      - Memory idle was high while a committed store still sat in the store
@@ -166,19 +199,23 @@ only once that test passes.
        committed store.
      - Memory idle is low from the commit of a store until its last write
        has a B response or has been quarantined.
-     - ``axi_ids.m`` and ``store_order.m`` (memory-idle property); memory-engine unit test (memory idle after a lost B)
+     - ``axi_ids.m`` and ``store_order.m`` (memory-idle property).
+       ``unit-mem`` (memory idle after a lost B).
    * - S4
      - major
      - After a unit reset a late response for a quarantined ID could be taken
        as the data of a new load on the reused ID.
      - The quarantine state has its own reset, asserted only with the
        interconnect, so a unit reset keeps quarantined IDs out of the pool.
-     - Read and write ID pool unit tests (quarantine kept across a unit-only reset, counterexample of ``axi_ids.m``); ``axi_ids.m``
+     - ``unit-mem`` (read and write ID pools keep quarantine across a
+       unit-only reset, the counterexample of ``axi_ids.m``).
+       ``axi_ids.m``.
 
-2 Deviations from the Architecture
+2 Deviations from the architecture
 ==================================
 
-The design departs from the architecture where the following table lists.
+The design departs from the architecture in the item that the following
+table lists.
 
 .. list-table:: Deviations
    :header-rows: 1
