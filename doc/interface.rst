@@ -36,8 +36,9 @@ configuration is supported.
      - ``NcvCfg``
      - VLEN 512, ELEN 64, 4 lanes, XLEN 64, 32/64 registers, 32 ROB entries,
        4 checkpoints, 4 x 8 issue entries, 48 read and 16 write IDs,
-       16 TLB entries, 64-beat load and store buffers, 512-entry store address
-       queue, 56-bit physical address
+       16 TLB entries, 2 TLB miss slots, 64-beat load and store buffers,
+       512-entry store address queue, 56-bit physical and 64-bit virtual
+       address, 256-bit AXI data
    * - ``dispatch_req_t``
      - ``ncv_dispatch_req_t``
      - Dispatch payload (section 4)
@@ -221,7 +222,10 @@ a kill or a commit, when it may withdraw or replace the waiting instruction,
 and after a resolve or kill, when it must remove the tag it resolved or
 killed from the tag set of the waiting instruction. The unit accepts at most
 one instruction per cycle. ``dispatch_ready_o`` is low during reset and until
-the register file has been cleared, 32 cycles after reset.
+the register file has been cleared. The clear takes 32 cycles and starts when
+the two-cycle reset synchronizer releases, and ``dispatch_ready_o`` rises
+after the 35th rising edge of ``clk_i`` that follows the release of
+``rst_ni``.
 
 .. list-table:: Dispatch payload (``ncv_dispatch_req_t``)
    :header-rows: 1
@@ -533,7 +537,7 @@ order, each naming its slot.
      - 2
      - 0 4 KiB, 1 2 MiB, 2 1 GiB
    * - ``perm_r``, ``perm_w``
-     - 2
+     - 1 each
      - Granted read and write permission
    * - ``fault``
      - 2
