@@ -86,7 +86,9 @@ gives the same map for software.
      - Error count of class c [15:0], c = 0 to 10
 
 The limit in ``WDOG_LIMIT`` is counted in ticks of the watchdog prescaler of
-the memory engines, which their specification defines.
+the memory engines, one tick every 16 cycles (microarchitecture, section
+9.6). An outstanding AXI ID expires between one and two limits after it
+became busy, so the reset value of 256 ticks gives 4,096 to 8,192 cycles.
 
 3 Error classes
 ===============
@@ -289,8 +291,8 @@ meet in one cycle, or where errors meet each other.
 8 Verification
 ==============
 
-``make -C dv/unit/ras`` runs the unit test of the block against a cycle model
-written from these tables. It checks the reset values with an access in the
+``make unit-ras`` (``make -C dv/unit/ras test``) runs the unit test of the
+block against a cycle model written from these tables. It checks the reset values with an access in the
 first cycle after reset, every offset of the window for ``PSLVERR``, byte
 strobes, write-one-to-clear, saturation, the log and its overflow, the cases
 of section 7, random traffic with two classes per port and a reset in
@@ -300,8 +302,33 @@ file beat with two corrected and two uncorrectable lanes, eight errors of a
 class in one event, 16 errors from four banks in one cycle, and 120 errors of
 one class in one cycle. The test drives the event ports directly. The register
 file banks and the memory engines that produce the events are run in the
-top-level tests, where ``secded_single`` and ``secded_double`` check one
-corrected and one uncorrectable register file word, ``ldb_single``,
-``ldb_double``, ``stb_single`` and ``stb_double`` one flipped word in each
-buffer, and ``buffer_collisions`` two classes and eight errors in one event. The test also checks the offsets, reset
-values and class and counter masks of ``sw/ncv_ras_regs.h`` at compile time.
+top-level tests. The following table lists the top-level tests of the RAS
+block.
+
+.. list-table:: Top-level RAS tests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Content
+   * - ``reset_apb``
+     - Reset values from an access in the first cycle after reset,
+       read-back and ``PSLVERR`` on an unmapped offset
+   * - ``secded_single``, ``secded_double``
+     - One corrected and one uncorrectable register file word, counted and
+       logged with register, beat and lane
+   * - ``ras_collisions``
+     - Corrected and uncorrectable lanes in one register file beat, and more
+       than seven errors of one class in one cycle from the four banks
+   * - ``ldb_single``, ``ldb_double``, ``stb_single``, ``stb_double``
+     - One flipped word in each buffer, counted and logged with row and lane
+   * - ``ldb_two_classes``, ``buffer_collisions``
+     - Two classes and eight errors in one buffer event
+   * - ``watchdog``
+     - ``RD_TIMEOUT``, quarantine, ``LATE_RSP`` and the interrupt
+   * - ``ras_log``
+     - Misaligned accesses, ``LOG_ADDR_HI`` and a saturated ``WR_ERR``
+       counter after a store answered with SLVERR above 4 GiB
+
+The unit test also checks the offsets, reset values and class and counter
+masks of ``sw/ncv_ras_regs.h`` at compile time.
