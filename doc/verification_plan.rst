@@ -224,7 +224,7 @@ checks. Rows that differ only in the seed share a line.
    * - ``random_alu_s1``, ``random_alu_s2``
      - As ``random_int_s1`` without the permutation instructions
    * - ``random_perm_s1``
-     - As ``random_int_s1`` with only the permutation instructions
+     - 200 random permutation instructions, otherwise as ``random_int_s1``
    * - ``random_fp_s1``
      - 300 random FP instructions at SEW 32 and 64 with rounding modes 0 to 4
    * - ``random_mem_s1``, ``random_mem_s2``, ``random_mem_s3``,
@@ -538,7 +538,11 @@ make target that runs each one.
 
 The following table lists the corner cases that the requirements name, and
 the host-operation cases of the interface, with the test that covers each
-one. A case counts as covered only when a passing test reaches it.
+one. A case counts as covered only when a passing test reaches it. The
+counts of host cycles in parentheses are taken from the ``host cycle`` lines
+and the kill-all dispatch line that the harness prints at the end of a test.
+They were recorded at commits 5f4d8ef to 56f70d5, depend on the timing of the
+RTL and have not been taken again on the present tree.
 
 .. list-table:: Cover points
    :header-rows: 1
