@@ -540,7 +540,8 @@ The following table lists the corner cases that the requirements name, and
 the host-operation cases of the interface, with the test that covers each
 one. A case counts as covered only when a passing test reaches it. The
 counts of host cycles in parentheses are taken from the ``host cycle`` lines
-and the kill-all dispatch line that the harness prints at the end of a test.
+and the kill-all dispatch line that the speculation tests print at their
+end.
 They were recorded at commits 5f4d8ef to 56f70d5, depend on the timing of the
 RTL and have not been taken again on the present tree.
 
