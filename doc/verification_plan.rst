@@ -167,7 +167,8 @@ cycle. ``a_spec_owned`` and ``a_ckpt_owned`` are therefore not checked in that
 cycle, and ``a_retire_owned`` is.
 
 The checker was shown to fail on a scratch copy of ``ncv_tb`` that changes
-one of its inputs. With one bit of the old register of ROB entry 0 inverted,
+one of its inputs, in runs recorded at commit f8b7d2a and not repeated
+since. With one bit of the old register of ROB entry 0 inverted,
 ``random_spec`` seed 1 stops on ``a_spec_owned``. With the commit broadcast
 withheld from the checker it stops on ``a_spec_owned`` too, and with the saved
 even head of checkpoint 0 moved by one row it stops on ``a_ckpt_owned``. The
