@@ -852,5 +852,15 @@ The following are not covered by any passing top-level test.
   still being written is not tested. The host model keeps every committed
   byte pending until it is written, and the interface does not state what
   memory holds for a committed store whose writes a reset drops.
+* No top-level test loses a B response, so a write time-out and its
+  release of the load hold are checked only in ``unit-mem``.
+* No top-level test poisons a mask word of a memory access. ``unit-agu``
+  checks that such an element faults with cause 19.
+* No test places 512 one-beat writes of a single strided store in the store
+  address queue.
+* The bandwidth of a copy loop and of consecutive stores that share a
+  32-byte block is not measured.
+* ``kernel_scatter_segment`` is checked against the model only and is not
+  replayed on the unit.
 * Line, branch and cover-point coverage is measured by ``make coverage``,
   outside CI.
