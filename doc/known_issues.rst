@@ -321,8 +321,10 @@ of them fails a test today.
    * - FP pipe latency
      - Compares, min/max, sign, class, estimate and convert results take the
        FMA depth of six cycles instead of two, which adds chaining latency.
-       A divide beat stops the FP pipe, and divide throughput is one beat
-       per about 31 cycles.
+       A divide beat stops the FP pipe. The divider of each lane takes 14
+       iteration cycles for an FP64 element (7 for an FP32 pair) besides its
+       prepare and round states, and divide throughput is not measured by a
+       test.
    * - Store address queue width
      - An entry holds 78 bits, so the queue takes eight fakeregfile_128x64
        macros where the architecture planned four of 64 bits. A scatter

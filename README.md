@@ -54,7 +54,7 @@ The following features are built and run in the top-level or unit tests.
 | Floating point | FP32 and FP64 FMA family with widening forms, compares, min/max, sign injection, class, merge, every conversion, vfrec7, vfrsqrt7, divide and square root, all rounding modes and flags |
 | Permutation | Slides, scalar moves, vrgather, vrgatherei16, vcompress, mask-logical and mask-scan instructions, viota, vid, integer reductions, FP reductions (ordered and unordered sums, min and max, widening forms) on the unit's own pipelined FP adder |
 | Memory | Every V 1.0 access form: unit-stride, whole-register, mask, strided, indexed (ordered and unordered) and segment loads and stores, fault-only-first loads including segment forms, gathers whose elements in one 32-byte block share a read, ordered scatters with repeated addresses kept in element order, 16-entry micro-TLB with two misses outstanding, 48 read and 16 write IDs, load and store tables as deep as the ROB, store commit and drain, same-AWID ordering of overlapping writes, load hold against older stores, poisoned store data reported as a hardware error, watchdog with quarantine on its own reset |
-| RAS | SECDED on the register file and both buffers, poison, APB counters that count every corrected and uncorrectable word once, first-error log and interrupt |
+| RAS | SECDED on the register file and both buffers, poison, APB counters of corrected and uncorrectable words (a buffer word is counted once, a stored register-file error again on every read), first-error log and interrupt |
 
 Every instruction that `doc/interface.rst` section 4 calls legal executes.
 `doc/known_issues.rst` lists every missed target, failing test and part of
