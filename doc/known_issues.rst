@@ -197,9 +197,12 @@ instruction of the V extension that the interface calls legal executes.
        ``ncv_vrf`` missed by 63.2 ps at WC, on netlists of both units that
        predate their present read request path.
    * - Full-design layout
-     - Only ``ncv_ras`` has been laid out (``make pnr UNIT=ncv_ras``). The
-       units past 40,000 cells accept only the default configuration, so
-       they cannot yet be laid out at reduced size.
+     - Only ``ncv_ras`` (on commit 1da7325, before the RAS event classes)
+       and ``ncv_dispatch`` have been laid out (``make pnr UNIT=<unit>``,
+       ``syn/README.rst`` section 6.3). ``ncv_rob`` takes a reduced ROB depth
+       for its layout, and the other units past 40,000 cells do not yet take
+       their sizes from ``Cfg``, so they cannot be laid out at reduced
+       size.
    * - Gate-level checks
      - Only the ``ncv_ras`` netlist has been simulated (``make gate-ras``).
        Its unit test passes on the netlist from random initial state with
