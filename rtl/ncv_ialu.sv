@@ -36,7 +36,10 @@ module ncv_ialu
     input flush_t flush_i
 );
 
-  ncv_ialu_alu_pipe u_alu (
+  // A unit of fewer lanes folds each beat over its lanes
+  ncv_ialu_alu_pipe #(
+      .Lanes(Cfg.lanes)
+  ) u_alu (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .beat_valid_i  (alu_beat_valid_i),
@@ -50,7 +53,9 @@ module ncv_ialu
       .flush_i       (flush_i)
   );
 
-  ncv_ialu_mul_pipe u_mul (
+  ncv_ialu_mul_pipe #(
+      .Lanes(Cfg.lanes)
+  ) u_mul (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .beat_valid_i  (mul_beat_valid_i),
@@ -70,8 +75,8 @@ module ncv_ialu
 
 `ifndef SYNTHESIS
   initial begin
-    assert (Cfg.lanes == NumLanes && Cfg.elen == 64)
-    else $fatal(1, "ncv_ialu is built for four 64-bit lanes");
+    assert (Cfg.lanes inside {1, 2, NumLanes} && Cfg.elen == 64)
+    else $fatal(1, "ncv_ialu is built for one, two or four 64-bit lanes");
   end
 `endif
 

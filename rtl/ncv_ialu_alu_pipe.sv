@@ -1,12 +1,14 @@
 // ============================================================================
 // ncv_ialu_alu_pipe.sv
-// Integer and fixed-point ALU pipe over four lanes
+// Integer and fixed-point ALU pipe over one, two or four lanes
 // ============================================================================
 
 module ncv_ialu_alu_pipe
   import ncv_pkg::*;
   import ncv_ialu_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,6 +25,10 @@ module ncv_ialu_alu_pipe
 
     input flush_t flush_i
 );
+
+  // A beat takes one pass per group of Lanes lanes
+  localparam int unsigned Passes = NumLanes / Lanes;
+  localparam int unsigned PassW  = Passes > 1 ? $clog2(Passes) : 1;
 
   typedef enum logic [1:0] {
     DestNormal,
@@ -191,18 +197,18 @@ module ncv_ialu_alu_pipe
   // Operands and element policy
   // --------------------------------------------------------------------------
 
-  lane_word_t  [NumLanes-1:0] lane_src2;
-  lane_word_t  [NumLanes-1:0] lane_src1;
-  lane_flags_t [NumLanes-1:0] lane_mask;
+  lane_word_t  [NumLanes-1:0] beat_src2;
+  lane_word_t  [NumLanes-1:0] beat_src1;
+  lane_flags_t [NumLanes-1:0] beat_mask;
   lane_mask_t                 src_poison;
   alu_meta_t                  meta_in;
 
-  assign lane_mask = split_lanes(beat_q.mask, work_eew);
+  assign beat_mask = split_lanes(beat_q.mask, work_eew);
 
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      lane_src2[l] = part_select(beat_q.vs2, src2_factor, beat_q.egrp[2:0], 2'(l));
-      lane_src1[l] = ctrl.use_scalar ? replicate(ctrl.scalar, ctrl.sew) :
+      beat_src2[l] = part_select(beat_q.vs2, src2_factor, beat_q.egrp[2:0], 2'(l));
+      beat_src1[l] = ctrl.use_scalar ? replicate(ctrl.scalar, ctrl.sew) :
           part_select(beat_q.vs1, src1_factor, beat_q.egrp[2:0], 2'(l));
       src_poison[l] = beat_q.vs2_poison[part_lane(src2_factor, beat_q.egrp[2:0], 2'(l))] ||
           (!ctrl.use_scalar && beat_q.vs1_poison[part_lane(src1_factor, beat_q.egrp[2:0], 2'(l))]);
@@ -253,13 +259,31 @@ module ncv_ialu_alu_pipe
   // Lanes
   // --------------------------------------------------------------------------
 
-  logic                       fix_load;
-  lane_word_t  [NumLanes-1:0] alu_result;
-  lane_flags_t [NumLanes-1:0] alu_mask_bits;
-  lane_word_t  [NumLanes-1:0] fix_result;
-  lane_flags_t [NumLanes-1:0] fix_saturate;
+  logic        [PassW-1:0] pass_q;
+  logic                    fix_load;
+  lane_word_t  [Lanes-1:0] lane_src2;
+  lane_word_t  [Lanes-1:0] lane_src1;
+  lane_flags_t [Lanes-1:0] lane_mask;
+  lane_word_t  [Lanes-1:0] alu_result;
+  lane_flags_t [Lanes-1:0] alu_mask_bits;
+  lane_word_t  [Lanes-1:0] fix_result;
+  lane_flags_t [Lanes-1:0] fix_saturate;
 
-  for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
+  if (Passes == 1) begin : gen_lane_whole
+    assign lane_src2 = beat_src2;
+    assign lane_src1 = beat_src1;
+    assign lane_mask = beat_mask;
+  end else begin : gen_lane_folded
+    always_comb begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        lane_src2[l] = beat_src2[32'(pass_q)*Lanes+l];
+        lane_src1[l] = beat_src1[32'(pass_q)*Lanes+l];
+        lane_mask[l] = beat_mask[32'(pass_q)*Lanes+l];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : gen_lane
     ncv_ialu_alu_lane u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -284,36 +308,120 @@ module ncv_ialu_alu_pipe
 
   // A fixed-point beat spends one cycle in the stage register. A
   // single-cycle beat behind it waits one cycle, so results leave in order.
-  logic      fix_valid_q;
-  alu_meta_t fix_meta_q;
-  logic      filler_q;
-  preg_t     filler_preg_q;
-  rob_id_t   filler_rob_q;
-  logic      queue_ready;
-  logic      input_dropped;
-  logic      direct_fire;
-  logic      fix_fire;
-  logic      post_fire;
+  // With fewer lanes than the beat, the beat stays in the operand register
+  // until its last pass, and only the last pass waits for the queue.
+  logic                  fix_valid_q;
+  alu_meta_t             fix_meta_q;
+  logic      [PassW-1:0] fix_pass_q;
+  logic                  filler_q;
+  preg_t                 filler_preg_q;
+  rob_id_t               filler_rob_q;
+  logic                  queue_ready;
+  logic                  input_dropped;
+  logic                  last_pass;
+  logic                  fix_last;
+  logic                  direct_step;
+  logic                  direct_fire;
+  logic                  fix_partial;
+  logic                  fix_fire;
+  logic                  post_fire;
+
+  assign last_pass = Passes == 1 || pass_q == PassW'(Passes - 1);
+  assign fix_last = Passes == 1 || fix_pass_q == PassW'(Passes - 1);
 
   assign input_dropped = beat_valid_q && flush_hits(flush_i, ctrl.rob_id);
-  assign fix_fire = fix_valid_q && !filler_q && queue_ready;
-  assign direct_fire   = beat_valid_q && !input_dropped && !is_fixed && !fix_valid_q && !filler_q &&
-                         queue_ready;
-  assign fix_load = beat_valid_q && !input_dropped && is_fixed && (!fix_valid_q || fix_fire);
+  assign fix_fire = fix_valid_q && fix_last && !filler_q && queue_ready;
+  assign fix_partial = fix_valid_q && !fix_last;
+  assign direct_step   = beat_valid_q && !input_dropped && !is_fixed && !fix_valid_q && !filler_q &&
+                         (queue_ready || !last_pass);
+  assign direct_fire = direct_step && last_pass;
+  assign fix_load      = beat_valid_q && !input_dropped && is_fixed &&
+                         (!fix_valid_q || fix_fire || fix_partial);
   assign post_fire = fix_fire || direct_fire;
-  assign beat_take = input_dropped || direct_fire || fix_load;
+  assign beat_take = input_dropped || direct_fire || (fix_load && last_pass);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fix_valid_q <= 1'b0;
     end else begin
       if (fix_load) fix_valid_q <= 1'b1;
-      else if (fix_fire || flush_hits(flush_i, fix_meta_q.rob_id)) fix_valid_q <= 1'b0;
+      else if (fix_fire || fix_partial || flush_hits(flush_i, fix_meta_q.rob_id)) begin
+        fix_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fix_load) fix_meta_q <= meta_in;
+  end
+
+  // --------------------------------------------------------------------------
+  // Pass buffers
+  // --------------------------------------------------------------------------
+
+  lane_word_t  [NumLanes-1:0] alu_lanes;
+  lane_word_t  [NumLanes-1:0] fix_lanes;
+  lane_flags_t [NumLanes-1:0] mask_lanes;
+  lane_flags_t [NumLanes-1:0] saturate_lanes;
+
+  if (Passes == 1) begin : gen_whole
+    assign pass_q         = '0;
+    assign fix_pass_q     = '0;
+    assign alu_lanes      = alu_result;
+    assign fix_lanes      = fix_result;
+    assign mask_lanes     = alu_mask_bits;
+    assign saturate_lanes = fix_saturate;
+  end else begin : gen_folded
+    logic                    direct_partial;
+    logic        [PassW-1:0] pass_count_q;
+    logic        [PassW-1:0] fix_pass_count_q;
+    lane_word_t  [NumLanes-1:0] result_held_q;
+    lane_flags_t [NumLanes-1:0] mask_held_q;
+    lane_flags_t [NumLanes-1:0] saturate_held_q;
+
+    assign direct_partial = direct_step && !last_pass;
+    assign pass_q         = pass_count_q;
+    assign fix_pass_q     = fix_pass_count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pass_count_q <= '0;
+      end else if (beat_take) begin
+        pass_count_q <= '0;
+      end else if (direct_partial || fix_load) begin
+        pass_count_q <= pass_count_q + PassW'(1);
+      end
+    end
+
+    // Direct and fixed-point passes of one beat share the result buffer
+    always_ff @(posedge clk_i) begin
+      if (fix_load) fix_pass_count_q <= pass_count_q;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (direct_partial) begin
+          result_held_q[32'(pass_q)*Lanes+l] <= alu_result[l];
+          mask_held_q[32'(pass_q)*Lanes+l]   <= alu_mask_bits[l];
+        end
+        if (fix_partial) begin
+          result_held_q[32'(fix_pass_q)*Lanes+l]   <= fix_result[l];
+          saturate_held_q[32'(fix_pass_q)*Lanes+l] <= fix_saturate[l];
+        end
+      end
+    end
+
+    // The last pass is still at the lane outputs
+    for (genvar k = 0; k < NumLanes; k++) begin : gen_lane
+      if (k / Lanes == Passes - 1) begin : gen_live
+        assign alu_lanes[k]      = alu_result[k%Lanes];
+        assign fix_lanes[k]      = fix_result[k%Lanes];
+        assign mask_lanes[k]     = alu_mask_bits[k%Lanes];
+        assign saturate_lanes[k] = fix_saturate[k%Lanes];
+      end else begin : gen_held
+        assign alu_lanes[k]      = result_held_q[k];
+        assign fix_lanes[k]      = result_held_q[k];
+        assign mask_lanes[k]     = mask_held_q[k];
+        assign saturate_lanes[k] = saturate_held_q[k];
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -327,9 +435,9 @@ module ncv_ialu_alu_pipe
 
   always_comb begin
     post          = fix_valid_q ? fix_meta_q : meta_in;
-    post_result   = fix_valid_q ? fix_result : alu_result;
-    post_bits     = join_lanes(alu_mask_bits, post.work_eew);
-    post_saturate = fix_valid_q ? join_lanes(fix_saturate, post.work_eew) : '0;
+    post_result   = fix_valid_q ? fix_lanes : alu_lanes;
+    post_bits     = join_lanes(mask_lanes, post.work_eew);
+    post_saturate = fix_valid_q ? join_lanes(saturate_lanes, post.work_eew) : '0;
   end
 
   // Compute lanes with at least one element written
@@ -579,11 +687,11 @@ module ncv_ialu_alu_pipe
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // A beat that the flush of its cycle hits may be withdrawn after it
   property p_beat_held;
     @(posedge clk_i) disable iff (!rst_ni)
-    beat_valid_i && !beat_ready_o |=> (beat_valid_i && $stable(
-        beat_i
-    )) || flush_i.valid;
+    beat_valid_i && !beat_ready_o && !flush_hits(flush_i, beat_i.ctrl.rob_id) |=>
+        (beat_valid_i && $stable(beat_i)) || flush_i.valid;
   endproperty
   assume property (p_beat_held);
 

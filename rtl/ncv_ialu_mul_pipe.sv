@@ -1,12 +1,14 @@
 // ============================================================================
 // ncv_ialu_mul_pipe.sv
-// Multiply-add pipe and iterative divider over four lanes
+// Multiply-add pipe and iterative divider over one, two or four lanes
 // ============================================================================
 
 module ncv_ialu_mul_pipe
   import ncv_pkg::*;
   import ncv_ialu_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -26,6 +28,10 @@ module ncv_ialu_mul_pipe
 
   // Registers inside the multiply lanes; the third stage ends at the queue
   localparam int unsigned MulStages = 2;
+
+  // A beat takes one pass per group of Lanes lanes
+  localparam int unsigned Passes = NumLanes / Lanes;
+  localparam int unsigned PassW  = Passes > 1 ? $clog2(Passes) : 1;
 
   // Old destination already resolved to ones or old value per byte
   typedef struct packed {
@@ -71,8 +77,8 @@ module ncv_ialu_mul_pipe
   // Operands and element policy
   // --------------------------------------------------------------------------
 
-  lane_word_t   [NumLanes-1:0] lane_a;
-  lane_word_t   [NumLanes-1:0] lane_b;
+  lane_word_t   [   Lanes-1:0] lane_a;
+  lane_word_t   [   Lanes-1:0] lane_b;
   lane_flags_t  [NumLanes-1:0] lane_active;
   lane_mask_t                  src_poison;
   elem_policy_t                policy;
@@ -132,24 +138,36 @@ module ncv_ialu_mul_pipe
 
   // The multiply stages advance together. A divide holds the input until
   // it is done, and its result waits for the multiply stages to drain, so
-  // results leave in order.
-  logic       [MulStages-1:0] stage_valid_q;
-  mul_meta_t  [MulStages-1:0] stage_meta_q;
-  logic                       div_busy_q;
-  mul_meta_t                  div_meta_q;
-  logic       [ NumLanes-1:0] div_in_ready;
-  logic       [ NumLanes-1:0] div_out_valid;
-  lane_word_t [ NumLanes-1:0] div_result;
-  logic                       queue_ready;
-  logic                       input_dropped;
-  logic                       mul_advance;
-  logic                       mul_accept;
-  logic                       div_accept;
-  logic                       div_abort;
-  logic                       div_fire;
-  logic                       mul_fire;
+  // results leave in order. With fewer lanes than the beat, the beat is held
+  // at the input until its last pass enters, and only the last pass waits
+  // for the queue.
+  logic       [MulStages-1:0]            stage_valid_q;
+  mul_meta_t  [MulStages-1:0]            stage_meta_q;
+  logic       [MulStages-1:0][PassW-1:0] stage_pass_q;
+  logic       [    PassW-1:0]            pass_q;
+  logic                                  div_busy_q;
+  mul_meta_t                             div_meta_q;
+  logic       [    PassW-1:0]            div_pass_q;
+  logic       [    Lanes-1:0]            div_in_ready;
+  logic       [    Lanes-1:0]            div_out_valid;
+  lane_word_t [    Lanes-1:0]            div_result;
+  logic                                  queue_ready;
+  logic                                  input_dropped;
+  logic                                  last_pass;
+  logic                                  out_last;
+  logic                                  div_last;
+  logic                                  mul_advance;
+  logic                                  mul_issue;
+  logic                                  mul_accept;
+  logic                                  mul_partial;
+  logic                                  div_start;
+  logic                                  div_accept;
+  logic                                  div_partial;
+  logic                                  div_abort;
+  logic                                  div_fire;
+  logic                                  mul_fire;
 
-  logic       [MulStages-1:0] stage_killed;
+  logic       [MulStages-1:0]            stage_killed;
 
   always_comb begin
     for (int unsigned s = 0; s < MulStages; s++) begin
@@ -157,14 +175,22 @@ module ncv_ialu_mul_pipe
     end
   end
 
+  assign last_pass = Passes == 1 || pass_q == PassW'(Passes - 1);
+  assign out_last = Passes == 1 || stage_pass_q[MulStages-1] == PassW'(Passes - 1);
+  assign div_last = Passes == 1 || div_pass_q == PassW'(Passes - 1);
+
   assign input_dropped = beat_valid_i && flush_hits(flush_i, ctrl.rob_id);
-  assign mul_fire = stage_valid_q[MulStages-1] && queue_ready;
-  assign mul_advance = !stage_valid_q[MulStages-1] || mul_fire;
-  assign mul_accept = beat_valid_i && !input_dropped && !is_div && !div_busy_q && mul_advance;
-  assign div_accept = beat_valid_i && !input_dropped && is_div && !div_busy_q && &div_in_ready;
+  assign mul_fire = stage_valid_q[MulStages-1] && out_last && queue_ready;
+  assign mul_partial = stage_valid_q[MulStages-1] && !out_last;
+  assign mul_advance = !stage_valid_q[MulStages-1] || mul_fire || mul_partial;
+  assign mul_issue = beat_valid_i && !input_dropped && !is_div && !div_busy_q && mul_advance;
+  assign mul_accept = mul_issue && last_pass;
+  assign div_start = beat_valid_i && !input_dropped && is_div && !div_busy_q && &div_in_ready;
+  assign div_accept = div_start && last_pass;
   assign div_abort = div_busy_q && flush_hits(flush_i, div_meta_q.rob_id);
-  assign div_fire      = div_busy_q && &div_out_valid && stage_valid_q == '0 && queue_ready &&
-                         !div_abort;
+  assign div_fire      = div_busy_q && div_last && &div_out_valid && stage_valid_q == '0 &&
+                         queue_ready && !div_abort;
+  assign div_partial = div_busy_q && !div_last && &div_out_valid && !div_abort;
   assign beat_ready_o = input_dropped || mul_accept || div_accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,12 +199,12 @@ module ncv_ialu_mul_pipe
       div_busy_q    <= 1'b0;
     end else begin
       if (mul_advance) begin
-        stage_valid_q <= {stage_valid_q[MulStages-2:0] & ~stage_killed[MulStages-2:0], mul_accept};
+        stage_valid_q <= {stage_valid_q[MulStages-2:0] & ~stage_killed[MulStages-2:0], mul_issue};
       end else begin
         stage_valid_q <= stage_valid_q & ~stage_killed;
       end
-      if (div_accept) div_busy_q <= 1'b1;
-      else if (div_fire || div_abort) div_busy_q <= 1'b0;
+      if (div_start) div_busy_q <= 1'b1;
+      else if (div_fire || div_partial || div_abort) div_busy_q <= 1'b0;
     end
   end
 
@@ -186,17 +212,47 @@ module ncv_ialu_mul_pipe
     if (mul_advance) begin
       stage_meta_q <= {stage_meta_q[MulStages-2:0], meta_in};
     end
-    if (div_accept) div_meta_q <= meta_in;
+    if (div_start) div_meta_q <= meta_in;
   end
 
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
 
-  lane_word_t  [NumLanes-1:0] mul_result;
-  lane_flags_t [NumLanes-1:0] mul_saturate;
+  lane_word_t  [Lanes-1:0] mul_result;
+  lane_flags_t [Lanes-1:0] mul_saturate;
+  beat_t       [Lanes-1:0] vs1_sources;
+  beat_t       [Lanes-1:0] vs2_sources;
+  lane_word_t  [Lanes-1:0] vd_lane;
+  lane_flags_t [Lanes-1:0] active_lane;
 
-  for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
+  if (Passes == 1) begin : gen_lane_whole
+    for (genvar l = 0; l < Lanes; l++) begin : gen_source
+      assign vs1_sources[l] = lane_sources(beat_i.vs1, l);
+      assign vs2_sources[l] = lane_sources(beat_i.vs2, l);
+      assign vd_lane[l]     = beat_i.vd[64*l+:64];
+      assign active_lane[l] = lane_active[l];
+    end
+  end else begin : gen_lane_folded
+    always_comb begin
+      vs1_sources = '0;
+      vs2_sources = '0;
+      vd_lane     = '0;
+      active_lane = '0;
+      for (int unsigned p = 0; p < Passes; p++) begin
+        if (pass_q == PassW'(p)) begin
+          for (int unsigned l = 0; l < Lanes; l++) begin
+            vs1_sources[l] = lane_sources(beat_i.vs1, p * Lanes + l);
+            vs2_sources[l] = lane_sources(beat_i.vs2, p * Lanes + l);
+            vd_lane[l]     = beat_i.vd[64*(p*Lanes+l)+:64];
+            active_lane[l] = lane_active[p*Lanes+l];
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : gen_lane
     ncv_ialu_mul_slice u_mul (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -207,9 +263,9 @@ module ncv_ialu_mul_pipe
         .use_scalar_i (ctrl.use_scalar),
         .scalar_i     (ctrl.scalar),
         .egrp_i       (beat_i.egrp[2:0]),
-        .vs1_sources_i(lane_sources(beat_i.vs1, l)),
-        .vs2_sources_i(lane_sources(beat_i.vs2, l)),
-        .vd_i         (beat_i.vd[64*l+:64]),
+        .vs1_sources_i(vs1_sources[l]),
+        .vs2_sources_i(vs2_sources[l]),
+        .vd_i         (vd_lane[l]),
         .a_o          (lane_a[l]),
         .b_o          (lane_b[l]),
         .result_o     (mul_result[l]),
@@ -220,16 +276,83 @@ module ncv_ialu_mul_pipe
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .abort_i    (div_abort),
-        .in_valid_i (div_accept),
+        .in_valid_i (div_start),
         .in_ready_o (div_in_ready[l]),
         .ctrl_i     (div_ctrl),
         .dividend_i (lane_a[l]),
         .divisor_i  (lane_b[l]),
-        .active_i   (lane_active[l]),
+        .active_i   (active_lane[l]),
         .out_valid_o(div_out_valid[l]),
-        .out_ready_i(div_fire),
+        .out_ready_i(div_fire || div_partial),
         .result_o   (div_result[l])
     );
+  end
+
+  // --------------------------------------------------------------------------
+  // Pass buffers
+  // --------------------------------------------------------------------------
+
+  lane_word_t  [NumLanes-1:0] mul_lanes;
+  lane_flags_t [NumLanes-1:0] saturate_lanes;
+  lane_word_t  [NumLanes-1:0] div_lanes;
+
+  if (Passes == 1) begin : gen_whole
+    assign pass_q         = '0;
+    assign stage_pass_q   = '0;
+    assign div_pass_q     = '0;
+    assign mul_lanes      = mul_result;
+    assign saturate_lanes = mul_saturate;
+    assign div_lanes      = div_result;
+  end else begin : gen_folded
+    logic       [    PassW-1:0]            pass_count_q;
+    rob_id_t                               pass_rob_q;
+    logic       [MulStages-1:0][PassW-1:0] stage_pass_count_q;
+    logic       [    PassW-1:0]            div_pass_count_q;
+    lane_word_t [ NumLanes-1:0]            mul_held_q;
+    lane_flags_t [NumLanes-1:0]            saturate_held_q;
+    lane_word_t [ NumLanes-1:0]            div_held_q;
+
+    assign pass_q       = pass_count_q;
+    assign stage_pass_q = stage_pass_count_q;
+    assign div_pass_q   = div_pass_count_q;
+
+    // The pass count also restarts when a flush hits a beat that was
+    // withdrawn before its last pass
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pass_count_q <= '0;
+      end else if (beat_ready_o || (pass_count_q != '0 && flush_hits(flush_i, pass_rob_q))) begin
+        pass_count_q <= '0;
+      end else if (mul_issue || div_start) begin
+        pass_count_q <= pass_count_q + PassW'(1);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (mul_issue || div_start) pass_rob_q <= ctrl.rob_id;
+      if (mul_advance) stage_pass_count_q <= {stage_pass_count_q[MulStages-2:0], pass_q};
+      if (div_start) div_pass_count_q <= pass_q;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (mul_partial) begin
+          mul_held_q[32'(stage_pass_q[MulStages-1])*Lanes+l]      <= mul_result[l];
+          saturate_held_q[32'(stage_pass_q[MulStages-1])*Lanes+l] <= mul_saturate[l];
+        end
+        if (div_partial) div_held_q[32'(div_pass_q)*Lanes+l] <= div_result[l];
+      end
+    end
+
+    // The last pass is still at the lane outputs
+    for (genvar k = 0; k < NumLanes; k++) begin : gen_lane
+      if (k / Lanes == Passes - 1) begin : gen_live
+        assign mul_lanes[k]      = mul_result[k%Lanes];
+        assign saturate_lanes[k] = mul_saturate[k%Lanes];
+        assign div_lanes[k]      = div_result[k%Lanes];
+      end else begin : gen_held
+        assign mul_lanes[k]      = mul_held_q[k];
+        assign saturate_lanes[k] = saturate_held_q[k];
+        assign div_lanes[k]      = div_held_q[k];
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -248,8 +371,8 @@ module ncv_ialu_mul_pipe
 
   always_comb begin
     post = mul_fire ? stage_meta_q[MulStages-1] : div_meta_q;
-    post_result = mul_fire ? mul_result : div_result;
-    post_saturate = mul_fire ? join_lanes(mul_saturate, post.work_eew) : '0;
+    post_result = mul_fire ? mul_lanes : div_lanes;
+    post_saturate = mul_fire ? join_lanes(saturate_lanes, post.work_eew) : '0;
     push = '0;
     push.rob_id = post.rob_id;
     push.preg = post.dest_preg;
@@ -340,7 +463,7 @@ module ncv_ialu_mul_pipe
   assert property (p_div_after_mul);
 
   property p_div_lanes_together;
-    @(posedge clk_i) disable iff (!rst_ni) div_accept |-> &div_in_ready;
+    @(posedge clk_i) disable iff (!rst_ni) div_start |-> &div_in_ready;
   endproperty
   assert property (p_div_lanes_together);
 

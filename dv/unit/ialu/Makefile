@@ -41,18 +41,34 @@ UNIT_SOURCES := $(RTL)/ncv_pkg.sv $(RTL)/ncv_ialu_pkg.sv $(RTL)/ncv_ialu_addsub.
                 $(RTL)/ncv_ialu_mul_slice.sv $(RTL)/ncv_ialu_div_lane.sv $(RTL)/ncv_ialu_wbq.sv \
                 $(RTL)/ncv_ialu_alu_pipe.sv $(RTL)/ncv_ialu_mul_pipe.sv $(RTL)/ncv_ialu.sv ialu_tb.sv
 
-.PHONY: unit
+# The reduced unit folds each beat over REDUCED_LANES lanes, as laid out
+# (PNR_REDUCE_ncv_ialu in syn/syn.mk)
+REDUCED_LANES ?= 1
 
-test: unit
+.PHONY: unit unit-reduced
+
+test: unit unit-reduced
 
 unit: $(IALU_BUILD)/unit/Vialu_tb
-	$(IALU_BUILD)/unit/Vialu_tb 3000
-	$(IALU_BUILD)/unit/Vialu_tb 3000 --flush
-	$(IALU_BUILD)/unit/Vialu_tb 3000 --poison
+	$< 3000
+	$< 3000 --flush
+	$< 3000 --poison
 
-$(IALU_BUILD)/unit/Vialu_tb: ialu_test.cpp ialu_model.h lane_common.h ialu_tb.sv $(RTL)/ncv_pkg.sv \
-                             $(RTL)/ncv_ialu*.sv
-	mkdir -p $(IALU_BUILD)
-	verilator $(VERILATOR_FLAGS) -Wno-UNUSEDSIGNAL --top-module ialu_tb -Mdir $(IALU_BUILD)/unit \
-	  -o Vialu_tb $(UNIT_SOURCES) $(abspath $<) > $(IALU_BUILD)/unit.log 2>&1 \
-	  || (cat $(IALU_BUILD)/unit.log; exit 1)
+unit-reduced: $(IALU_BUILD)/unit_lanes$(REDUCED_LANES)/Vialu_tb
+	$< 3000
+	$< 3000 --flush
+	$< 3000 --poison
+
+UNIT_DEPS := ialu_test.cpp ialu_model.h lane_common.h ialu_tb.sv $(RTL)/ncv_pkg.sv $(RTL)/ncv_ialu*.sv
+
+define build_unit
+	mkdir -p $(@D)
+	verilator $(VERILATOR_FLAGS) $(1) --top-module ialu_tb -Mdir $(@D) \
+	  -o Vialu_tb $(UNIT_SOURCES) $(abspath $<) > $(@D).log 2>&1 || (cat $(@D).log; exit 1)
+endef
+
+$(IALU_BUILD)/unit/Vialu_tb: $(UNIT_DEPS)
+	$(call build_unit,)
+
+$(IALU_BUILD)/unit_lanes%/Vialu_tb: $(UNIT_DEPS)
+	$(call build_unit,-GLanes=$*)

@@ -5,7 +5,9 @@
 
 module ialu_tb
   import ncv_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -59,6 +61,15 @@ module ialu_tb
     input logic [5:0] flush_rob_id_i
 );
 
+  function automatic ncv_cfg_t unit_cfg();
+    ncv_cfg_t cfg;
+    cfg       = NcvCfg;
+    cfg.lanes = Lanes;
+    return cfg;
+  endfunction
+
+  localparam ncv_cfg_t Cfg = unit_cfg();
+
   opnd_beat_t  [1:0] beat;
   vrf_wr_req_t [1:0] wr;
   status_t     [1:0] status;
@@ -101,7 +112,9 @@ module ialu_tb
     flush.rob_id = flush_rob_id_i;
   end
 
-  ncv_ialu u_dut (
+  ncv_ialu #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .alu_beat_valid_i  (beat_valid_i[0]),
