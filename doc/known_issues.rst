@@ -200,8 +200,10 @@ instruction of the V extension that the interface calls legal executes.
      - Only ``ncv_ras`` (on commit 1da7325, before the RAS event classes)
        and ``ncv_dispatch`` have been laid out (``make pnr UNIT=<unit>``,
        ``syn/README.rst`` section 6.3). ``ncv_rob`` takes a reduced ROB depth
-       for its layout, and the other units past 40,000 cells do not yet take
-       their sizes from ``Cfg``, so they cannot be laid out at reduced
+       and ``ncv_ialu`` one lane for their layouts, and the layout of the
+       one-lane ``ncv_ialu`` has not been run. The other units past 40,000
+       cells do not yet take their sizes from ``Cfg``, so they cannot be
+       laid out at reduced
        size.
    * - Gate-level checks
      - Only the ``ncv_ras`` netlist has been simulated (``make gate-ras``).

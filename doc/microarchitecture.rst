@@ -465,6 +465,43 @@ beat.
 Each pipe accepts one beat per cycle except the iterative ones, and stalls
 only when its result queue toward the register file is full.
 
+The integer unit takes its lane count from ``Cfg.lanes``, which may be 4, 2
+or 1. Four lanes are the product and the default, and at four lanes both
+pipes are built exactly as described above. With fewer lanes the beat, write
+and status ports stay those of the four-lane unit, and each beat is folded
+over the lanes in 4 / ``Cfg.lanes`` passes, one per cycle, lanes 0 and up
+first. The results of the earlier passes wait in a pass buffer, and the last
+pass joins them and completes the beat. The writes, the status, vxsat, the
+poison and the flush behaviour are therefore those of the four-lane unit,
+and only the throughput drops. The ALU pipe keeps the beat in its operand
+register, with ``alu_beat_ready_o`` low, until the last pass has left it.
+The multiply pipe raises ``mul_beat_ready_o`` with the last pass, so the
+beat is held at the port for the earlier ones. A divide beat runs the
+divider once per pass. Only the last pass of a beat waits for room in the
+write queue. The reduced unit serves the layout (``syn/README.rst``).
+
+The table below gives the beat intervals of the integer pipes.
+
+.. list-table:: Integer pipe beat interval in cycles
+   :header-rows: 1
+
+   * - ``Cfg.lanes``
+     - ALU and fixed point
+     - MUL
+     - DIV
+   * - 4
+     - 1
+     - 1
+     - one divider run
+   * - 2
+     - 2
+     - 2
+     - two divider runs
+   * - 1
+     - 4
+     - 4
+     - four divider runs
+
 The permutation unit reads its sources through two VRF ports of its own.
 Slides pass each destination beat through a two-beat funnel built on a byte
 crossbar, which selects any byte of two consecutive source beats. Integer

@@ -504,7 +504,9 @@ make target that runs each one.
    * - ``unit-ialu``
      - ``alu_lane``, ``mul_lane``, ``div_lane``, ``ialu_tb``
      - Each integer lane against a C++ model, then random instructions at the
-       beat ports of ``ncv_ialu``
+       beat ports of ``ncv_ialu`` at four lanes and again at one lane
+       (``unit-reduced``, lane count ``REDUCED_LANES``), each run without
+       flushes, with flushes and with poison
    * - ``unit-issue``
      - ``tb_issue``, ``tb_issue_chain``
      - Random and directed issue traffic with the issued-bit wake-up rule
