@@ -304,13 +304,13 @@ module ncv_ialu_mul_pipe
     assign saturate_lanes = mul_saturate;
     assign div_lanes      = div_result;
   end else begin : gen_folded
-    logic       [    PassW-1:0]            pass_count_q;
-    rob_id_t                               pass_rob_q;
-    logic       [MulStages-1:0][PassW-1:0] stage_pass_count_q;
-    logic       [    PassW-1:0]            div_pass_count_q;
-    lane_word_t [ NumLanes-1:0]            mul_held_q;
-    lane_flags_t [NumLanes-1:0]            saturate_held_q;
-    lane_word_t [ NumLanes-1:0]            div_held_q;
+    logic        [    PassW-1:0]            pass_count_q;
+    rob_id_t                                pass_rob_q;
+    logic        [MulStages-1:0][PassW-1:0] stage_pass_count_q;
+    logic        [    PassW-1:0]            div_pass_count_q;
+    lane_word_t  [ NumLanes-1:0]            mul_held_q;
+    lane_flags_t [ NumLanes-1:0]            saturate_held_q;
+    lane_word_t  [ NumLanes-1:0]            div_held_q;
 
     assign pass_q       = pass_count_q;
     assign stage_pass_q = stage_pass_count_q;
