@@ -20,6 +20,7 @@ PNR_UNITS    := ncv_ras ncv_rob ncv_agu ncv_mem ncv_rename ncv_dispatch \
 
 # Units past 40,000 cells are laid out on a reduced configuration
 PNR_REDUCE_ncv_rob := rob_entries:16
+PNR_REDUCE_ncv_fpu := lanes:1
 
 # The resource sharing pass had not finished after 30 minutes in ncv_mem,
 # after 40 minutes in ncv_perm and after 18 minutes in ncv_issue

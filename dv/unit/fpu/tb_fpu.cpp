@@ -32,7 +32,13 @@ const char* const kOpNames[] = {
     "WcvtRtzXF",  "NcvtXuF",   "NcvtXF",     "NcvtFXu",     "NcvtFX",     "NcvtFF",
     "NcvtRodFF",  "NcvtRtzXuF", "NcvtRtzXF", "Rec7",        "Rsqrt7"};
 
+#ifndef NCV_FPU_LANES
+#define NCV_FPU_LANES 4
+#endif
+
 constexpr int kRobIds = 64;
+// Passes a reduced unit takes over one beat
+constexpr int kPasses = 4 / NCV_FPU_LANES;
 constexpr int kWords = 8;  // 32-bit words of a beat
 
 struct Beat256 {
@@ -306,8 +312,9 @@ int main(int argc, char** argv) {
 
   // A beat refused this long means the unit has hung. Random kills would
   // otherwise discard the refused instruction and hide the hang. The limit
-  // covers an FP64 divide beat behind a full result queue at 30% ready.
-  const long stall_limit = 400;
+  // covers an FP64 divide beat behind a full result queue at 30% ready, and
+  // a reduced unit divides the beat in kPasses passes one after another.
+  const long stall_limit = 400 * kPasses;
   long stalled = 0;
   while (send_insn < insns.size() || !started.empty()) {
     if (++cycle > cycle_limit) {

@@ -5,7 +5,9 @@
 
 module tb_fpu
   import ncv_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -60,6 +62,15 @@ module tb_fpu
     input logic [RobIdW-1:0] flush_rob_id_i
 );
 
+  function automatic ncv_cfg_t lane_cfg();
+    ncv_cfg_t cfg;
+    cfg       = NcvCfg;
+    cfg.lanes = Lanes;
+    return cfg;
+  endfunction
+
+  localparam ncv_cfg_t FpuCfg = lane_cfg();
+
   opnd_beat_t  beat;
   vrf_wr_req_t wr;
   status_t     status;
@@ -103,7 +114,9 @@ module tb_fpu
   assign flush.all    = flush_all_i;
   assign flush.rob_id = flush_rob_id_i;
 
-  ncv_fpu u_dut (
+  ncv_fpu #(
+      .Cfg(FpuCfg)
+  ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .beat_valid_i  (beat_valid_i),

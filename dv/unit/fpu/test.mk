@@ -31,18 +31,32 @@ FPU_UNIT_RTL := rtl/ncv_pkg.sv rtl/ncv_fpu_cvt_pkg.sv rtl/ncv_fpu_pkg.sv rtl/ncv
                 rtl/ncv_fpu_divsqrt.sv rtl/ncv_fpu_result.sv rtl/ncv_fpu.sv
 FPU_UNIT_CASES := $(sort $(wildcard dv/tests/cases/fpu_unit_*.txt))
 
-$(FPU_BUILD)/Vtb_fpu: $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv dv/unit/fpu/tb_fpu.cpp
-	mkdir -p $(FPU_BUILD)/unit
+# FPU_LANES sets Cfg.lanes of the unit under test. The reduced unit of the
+# layout (syn/syn.mk) runs the same sequences after the full one.
+FPU_LANES         ?= 4
+FPU_REDUCED_LANES := 1
+FPU_UNIT_RUN       = $(FPU_BUILD)/unit$(1)/Vtb_fpu
+
+$(FPU_BUILD)/unit%/Vtb_fpu: $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv dv/unit/fpu/tb_fpu.cpp
+	mkdir -p $(@D)/obj
 	verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM --top-module tb_fpu \
-	  -Mdir $(FPU_BUILD)/unit -o ../Vtb_fpu \
+	  -GLanes=$* -CFLAGS -DNCV_FPU_LANES=$* -Mdir $(@D)/obj -o ../Vtb_fpu \
 	  $(FPU_UNIT_RTL) dv/unit/fpu/tb_fpu.sv $(CURDIR)/dv/unit/fpu/tb_fpu.cpp
 
-.PHONY: test-fpu-unit test-fpu
-test-fpu-unit: $(FPU_BUILD)/Vtb_fpu
-	$(FPU_BUILD)/Vtb_fpu +seed=$(FPU_SEED) $(FPU_UNIT_CASES)
-	$(FPU_BUILD)/Vtb_fpu +seed=2 +ready=30 +kill=20 $(FPU_UNIT_CASES)
-	$(FPU_BUILD)/Vtb_fpu +seed=3 +ready=90 +reset_at=300 $(FPU_UNIT_CASES)
-	$(FPU_BUILD)/Vtb_fpu +seed=4 +ready=70 +kill=2 $(FPU_UNIT_CASES)
+define FPU_UNIT_RUNS
+	$(call FPU_UNIT_RUN,$(1)) +seed=$(FPU_SEED) $(FPU_UNIT_CASES)
+	$(call FPU_UNIT_RUN,$(1)) +seed=2 +ready=30 +kill=20 $(FPU_UNIT_CASES)
+	$(call FPU_UNIT_RUN,$(1)) +seed=3 +ready=90 +reset_at=300 $(FPU_UNIT_CASES)
+	$(call FPU_UNIT_RUN,$(1)) +seed=4 +ready=70 +kill=2 $(FPU_UNIT_CASES)
+endef
+
+.PHONY: test-fpu-unit test-fpu-unit-reduced test-fpu
+test-fpu-unit: $(call FPU_UNIT_RUN,$(FPU_LANES)) $(call FPU_UNIT_RUN,$(FPU_REDUCED_LANES))
+	$(call FPU_UNIT_RUNS,$(FPU_LANES))
+	$(if $(filter $(FPU_LANES),$(FPU_REDUCED_LANES)),,$(call FPU_UNIT_RUNS,$(FPU_REDUCED_LANES)))
+
+test-fpu-unit-reduced: $(call FPU_UNIT_RUN,$(FPU_REDUCED_LANES))
+	$(call FPU_UNIT_RUNS,$(FPU_REDUCED_LANES))
 
 # Compare, sign, class, estimate and convert lanes on their own
 .PHONY: test-fpu-lanes
