@@ -460,6 +460,46 @@ beat.
 Each pipe accepts one beat per cycle except the iterative ones, and stalls
 only when its result queue toward the register file is full.
 
+The FP unit takes its lane count from ``Cfg.lanes``, which is four in the
+full design. A unit of one or two lanes is built only for layout
+(syn/README.rst, section 5). Its ports are those of the full unit, and it
+takes each beat in passes of ``Cfg.lanes`` lane words, lowest lanes first.
+A pipelined beat enters the stages one pass per cycle and is taken, with
+``beat_ready_o``, together with its last pass. A divide or square-root beat
+runs its passes one after another in the lane units and is taken when its
+last pass starts. The results and flags of the earlier passes wait in a
+register at the end of the pipe, and the beat is merged, written and
+reported only with its last pass, so results, flags, status and order are
+those of the full unit. A flush drops the passes of a discarded beat
+wherever it finds them, and the next beat starts again at its first pass.
+The following table gives the rates seen by the FPU sequencer, where a
+divide time is that of one lane word in the table of pipe stages.
+
+.. list-table:: FP unit rates by lane count
+   :header-rows: 1
+
+   * - ``Cfg.lanes``
+     - Passes per beat
+     - Pipelined beats taken
+     - Divide or square-root beat
+   * - 4
+     - 1
+     - one per cycle
+     - one divide time
+   * - 2
+     - 2
+     - one every 2 cycles
+     - two divide times
+   * - 1
+     - 4
+     - one every 4 cycles
+     - four divide times
+
+The sequencer sees the lower rate as a refused beat and holds it. The passes
+read the held beat again, which relies on the handshake rule that a refused
+beat stays valid and unchanged until it is taken or its instruction is
+flushed.
+
 The permutation unit reads its sources through two VRF ports of its own.
 Slides pass each destination beat through a two-beat funnel built on a byte
 crossbar, which selects any byte of two consecutive source beats. Integer
