@@ -28,6 +28,12 @@ The following table lists the failing tests and the reason for each.
        7, SEW 8, LMUL 1/8) and took a dispatch in the same cycle. A kill-all
        at cycle 3701 had discarded every instruction in flight. This was not
        traced.
+   * - ``random_spec_s316``
+     - Stops at cycle 2853 in the assertion ``a_reader_flush`` of
+       ``ncv_mem_ldold``, one cycle after a kill by tag at cycle 2852. A
+       kill-all at cycle 2712, kills by tag at cycles 2787 and 2807 and a
+       resolve at cycle 2827 came before it. Seed 321 stops at the same
+       assertion at cycle 2129. This was not traced.
    * - ``random_spec_s17``
      - Stops at cycle 1721 in the assertion ``a_rows_in_ring`` of
        ``ncv_mem_readout`` (load rows over-allocated). A kill-all at cycle
@@ -76,25 +82,184 @@ harness (``random_mem`` could miss a form by chance, and
 ``reset_traffic_stores`` could reach its reset with no read in flight). All
 are fixed, and each failing seed stays in the suite.
 
-The sweep was repeated on main commit de48f15 with 80 new seeds (200 to 279)
-for each of 30 tests, 2,400 runs in all. The memory tests are
+A first repeat on main commit de48f15 ran 80 new seeds (200 to 279) for each
+of 30 tests, 2,400 runs in all. Of these, 22 failed: 7 of ``random_spec`` at
+four memory read-out assertions (``a_hdr_room``, ``a_rows_in_ring``,
+``a_old_in_order`` and ``a_old_read_written``), 14 of
+``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The FP reduction
+failures were a fault of the host model of that commit. A kill-all took a
+dispatch in its own cycle, and the host continued after that instruction,
+so the reductions that the kill-all had discarded were never executed. The
+present host model offers the oldest discarded program instruction in the
+kill-all cycle, and all 14 seeds pass with it (run on commit 3c3bf2d). The
+``poison_index`` failure was a fault of the test. Its double-bit flip drew
+data bits 0 and 59, a pair with the poison syndrome that is not counted
+(``doc/ras_registers.rst`` section 3). Every double-bit flip of the harness
+now skips the eight such pairs. Seeds 200, 209, 217 and 255 of
+``random_spec``, 204 of ``random_fp_reduction_kill_all`` and 245 of
+``poison_index`` stay in the suite.
+
+The sweep was repeated on main commit 84f029c with 40 new seeds (300 to
+339) for each of 42 tests, 1,680 runs in all. The memory tests are
 ``random_mem``, ``mem_strided``, ``mem_indexed``, ``mem_segment`` and
 ``mem_backpressure`` (the last four also with ``+w_after_aw``, each counted
 as a test of its own), the four ``mem_matrix`` tests, ``mem_faults``,
 ``mem_faults_forms``, ``reset_traffic_stores``, ``store_load_order``,
-``gather_index_widths``, ``fault_first``, ``fault_first_gather`` and the
-three ``poison`` tests. The speculation tests are ``random_spec``,
-``kill_gather``, ``kill_latency`` and ``reset_traffic``, and the FP
-reduction tests are the three ``random_fp_reduction`` tests. Each run had
-the timeout of its test in ``dv/tests/tests.tsv``, and none timed out.
+``gather_index_widths``, ``fault_first``, ``fault_first_gather``, the three
+``poison`` tests and the tests added since the first repeat:
+``ldb_single``, ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``,
+``ldb_double_unused``, ``stb_single``, ``stb_double``,
+``buffer_collisions``, ``stride_x0`` (also with ``+w_after_aw``),
+``fault_first_trim`` and ``commit_resolve_kill``. The speculation tests are
+``random_spec``, ``kill_gather``, ``kill_latency`` and ``reset_traffic``,
+and the FP reduction tests are the three ``random_fp_reduction`` tests. A
+run of seed S was given ``+seed=S +verilator+rand+reset+2
++verilator+seed+(1000+S)`` and had the timeout of its test in
+``dv/tests/tests.tsv``. No run timed out, and no run stopped on the cycle
+watchdog.
 
-Of the 2,400 runs, 22 failed: 7 of ``random_spec``, 14 of
-``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The other 27
-tests passed all 80 runs. The following table groups the failures by their
-first message. The smallest failing seed of each signature is kept in the
-suite, and those that still fail are listed in section 1.
+Of the 1,680 runs, 2 failed, both of ``random_spec``. The following table
+gives the runs and failures of each test.
 
-.. list-table:: Repeated seed sweep, failure signatures
+.. list-table:: Seed sweep on 84f029c, runs per test
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Test
+     - Runs
+     - Failed
+   * - ``random_mem``
+     - 40
+     - 0
+   * - ``mem_strided``
+     - 40
+     - 0
+   * - ``mem_strided`` with ``+w_after_aw``
+     - 40
+     - 0
+   * - ``mem_indexed``
+     - 40
+     - 0
+   * - ``mem_indexed`` with ``+w_after_aw``
+     - 40
+     - 0
+   * - ``mem_segment``
+     - 40
+     - 0
+   * - ``mem_segment`` with ``+w_after_aw``
+     - 40
+     - 0
+   * - ``mem_backpressure``
+     - 40
+     - 0
+   * - ``mem_backpressure`` with ``+w_after_aw``
+     - 40
+     - 0
+   * - ``mem_matrix_strided``
+     - 40
+     - 0
+   * - ``mem_matrix_indexed``
+     - 40
+     - 0
+   * - ``mem_matrix_segment``
+     - 40
+     - 0
+   * - ``mem_matrix_segment_indexed``
+     - 40
+     - 0
+   * - ``mem_faults``
+     - 40
+     - 0
+   * - ``mem_faults_forms``
+     - 40
+     - 0
+   * - ``reset_traffic_stores``
+     - 40
+     - 0
+   * - ``store_load_order``
+     - 40
+     - 0
+   * - ``gather_index_widths``
+     - 40
+     - 0
+   * - ``fault_first``
+     - 40
+     - 0
+   * - ``fault_first_gather``
+     - 40
+     - 0
+   * - ``poison_index``
+     - 40
+     - 0
+   * - ``poison_store``
+     - 40
+     - 0
+   * - ``poison_store_forms``
+     - 40
+     - 0
+   * - ``ldb_single``
+     - 40
+     - 0
+   * - ``ldb_double``
+     - 40
+     - 0
+   * - ``ldb_double_first``
+     - 40
+     - 0
+   * - ``ldb_two_classes``
+     - 40
+     - 0
+   * - ``ldb_double_unused``
+     - 40
+     - 0
+   * - ``stb_single``
+     - 40
+     - 0
+   * - ``stb_double``
+     - 40
+     - 0
+   * - ``buffer_collisions``
+     - 40
+     - 0
+   * - ``stride_x0``
+     - 40
+     - 0
+   * - ``stride_x0`` with ``+w_after_aw``
+     - 40
+     - 0
+   * - ``fault_first_trim``
+     - 40
+     - 0
+   * - ``commit_resolve_kill``
+     - 40
+     - 0
+   * - ``random_spec``
+     - 40
+     - 2
+   * - ``kill_gather``
+     - 40
+     - 0
+   * - ``kill_latency``
+     - 40
+     - 0
+   * - ``reset_traffic``
+     - 40
+     - 0
+   * - ``random_fp_reduction``
+     - 40
+     - 0
+   * - ``random_fp_reduction_spec``
+     - 40
+     - 0
+   * - ``random_fp_reduction_kill_all``
+     - 40
+     - 0
+
+The following table groups the failures by their first message. The
+smallest failing seed of each signature is kept in the suite and listed in
+section 1.
+
+.. list-table:: Seed sweep on 84f029c, failure signatures
    :header-rows: 1
    :widths: 35 30 10 25
 
@@ -102,41 +267,13 @@ suite, and those that still fail are listed in section 1.
      - Test
      - Failed runs
      - Seeds
-   * - Assertion ``a_hdr_room``
-     - ``random_spec``
-     - 3
-     - 217, 222, 249
-   * - Assertion ``a_rows_in_ring``
+   * - Assertion ``a_reader_flush``
      - ``random_spec``
      - 2
-     - 209, 248
-   * - Assertion ``a_old_in_order``
-     - ``random_spec``
-     - 1
-     - 200
-   * - Assertion ``a_old_read_written``
-     - ``random_spec``
-     - 1
-     - 255
-   * - FP reduction bins not all executed
-     - ``random_fp_reduction_kill_all``
-     - 14
-     - 204, 208, 213, 233, 237, 238, 241, 243, 248, 266, 271, 274, 278, 279
-   * - Poisoned word not counted as ``VRF_UE``
-     - ``poison_index``
-     - 1
-     - 245
+     - 316 (cycle 2853), 321 (cycle 2129)
 
-The FP reduction failures were a fault of the host model of that commit. A
-kill-all took a dispatch in its own cycle, and the host continued after that
-instruction, so the reductions that the kill-all had discarded were never
-executed. The present host model offers the oldest discarded program
-instruction in the kill-all cycle, and all 14 seeds pass with it (run on
-commit 3c3bf2d), also the ten that take a dispatch in a kill-all cycle. The
-``poison_index`` failure was a fault of the test. Its double-bit flip drew
-data bits 0 and 59, a pair with the poison syndrome that is not counted
-(``doc/ras_registers.rst`` section 3). Every double-bit flip of the harness
-now skips the eight such pairs.
+This is the assertion at which ``random_spec_s2`` stops. No other test
+failed a run.
 
 The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
 240 of ``random_spec`` were run with it and, on the same RTL, with the
@@ -151,7 +288,7 @@ ROB id 29 at cycle 1085, 30 cycles after that id (a ``vsm.v``, which
 writes no register) was committed. By then p4 belonged to a younger
 instruction, so the fault corrupts a register and is not confined to the
 ROB check. Seeds 22, 42, 93 and 113 of this run and seeds 200, 209, 217
-and 255 of the repeated sweep stay in the suite, and all eight pass on
+and 255 of the first repeat stay in the suite, and all eight pass on
 commit 7371147, whose RTL is that of main commit 8a1e5ef. On the same RTL,
 seeds 1 to 120 were run once more, and seven failed: seeds 2 and 78 at
 ``a_reader_flush``, seed 17 at ``a_rows_in_ring``, seeds 47, 101 and 118 at
