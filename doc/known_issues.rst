@@ -32,8 +32,10 @@ The following table lists the failing tests and the reason for each.
      - Stops at cycle 2853 in the assertion ``a_reader_flush`` of
        ``ncv_mem_ldold``, one cycle after a kill by tag at cycle 2852. A
        kill-all at cycle 2712, kills by tag at cycles 2787 and 2807 and a
-       resolve at cycle 2827 came before it. Seed 321 stops at the same
-       assertion at cycle 2129. This was not traced.
+       resolve at cycle 2827 came before it, and the kill took no dispatch.
+       Seed 321 stops at the same assertion at cycle 2129, one cycle after
+       a kill by tag that took a dispatch (a masked ``vle8.v``) in its own
+       cycle, as in ``random_spec_s2``. This was not traced.
    * - ``random_spec_s17``
      - Stops at cycle 1721 in the assertion ``a_rows_in_ring`` of
        ``ncv_mem_readout`` (load rows over-allocated). A kill-all at cycle
