@@ -240,7 +240,8 @@ checks. Rows that differ only in the seed share a line.
        ``random_spec_s22``, ``random_spec_s42``, ``random_spec_s47``,
        ``random_spec_s91``, ``random_spec_s93``, ``random_spec_s111``,
        ``random_spec_s113``, ``random_spec_s117``, ``random_spec_s200``,
-       ``random_spec_s209``, ``random_spec_s217``, ``random_spec_s255``
+       ``random_spec_s209``, ``random_spec_s217``, ``random_spec_s255``,
+       ``random_spec_s316``
      - Random loads, stores and integer instructions with branches,
        wrong-path instructions, kills and kill-all
    * - ``fault_first``
