@@ -418,16 +418,14 @@ measured figure and the make target that measured it.
        was not run on the present tree, and the time of a whole run under
        ``.ci/run`` with both tables has not been measured.
    * - Coverage
-     - 99.8 % lines, 98.1 % branches
-     - Meets 90 % of each (``make coverage``, top-level suite only, failing
-       tests not merged). 114 of 116 simulator tests were merged, and every
-       cover point of the verification plan was hit. The load and store
-       buffer tests, ``stride_x0`` and ``fault_first_trim`` were added after
-       that run, so neither their lines nor their cover points are in the
-       figure. Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
-       reason. ``make coverage`` is not yet part of CI, because the time of a
-       fresh instrumented build on an unloaded machine has not been measured
-       (25.5 minutes with three compile jobs on a loaded one).
+     - 99.2 % lines, 98.6 % branches
+     - Meets 90 % of each (``make coverage`` on commit 2425290, top-level
+       suite only, failing tests not merged). 142 of the 143 simulator tests
+       passed and were merged (``reads_outstanding`` is the one not merged),
+       and every cover point of the verification plan was hit. Every
+       exclusion in ``dv/coverage/exclusions.tsv`` (152 points) carries its
+       reason. The instrumented build took 30 minutes and the test runs
+       231 s at three jobs, on a loaded machine.
 
 5 Weaknesses
 ============

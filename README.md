@@ -76,7 +76,7 @@ target that produced it.
 | Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing. `ncv_mem` missed by 1,614.3 ps before its load read-out was restructured, and the read-out alone now misses by 289.5 ps. `ncv_issue` misses by 160.2 ps on a port-to-port path to an output that is unloaded in the whole design | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (commit 10190aa) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 52 of the 53 run on the present tree (24 of 24 targeted rows), row 25 waived as equivalent (argued, not proved on the present rename stage), row 28 not run again | 54, at most two waived | `make mutants` |
-| Line and branch coverage of the top-level suite | 99.8 % lines, 98.1 % branches | 90 % | `make coverage` |
+| Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 2425290) | 90 % | `make coverage` |
 | Layout of `ncv_ras` (commit 1da7325, before the RAS event classes) and `ncv_dispatch` (commit dcaa864, RTL unchanged since) | both routed with 0 DRC. `ncv_ras` setup 594 / 896 ps and hold 33 / 17 ps at WC / BC, `ncv_dispatch` setup 506 / 868 ps and hold 53 / 17 ps. The nine other units are not laid out | no negative slack | `make pnr UNIT=<unit>` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
