@@ -320,23 +320,22 @@ instruction of the V extension that the interface calls legal executes.
      - The flat ``make synth`` of ``ncv_top`` was stopped by the operating
        system at 10.2 GB. The bottom-up run, ``make synth-hier``, synthesizes
        each unit alone and then links and times the whole netlist
-       (``syn/README.rst`` section 2.1). It has not run to the end: seven
-       unit netlists and the glue are built, ``ncv_ialu`` was stopped by the
-       operating system at 4.3 GB in its technology mapping, and
-       ``ncv_perm``, ``ncv_fpu`` and ``ncv_mem`` had not finished on a
-       loaded machine (section 6.4). The paths between units have therefore
-       not all been timed. Among six finished units, ``ncv_issue`` to
-       ``ncv_vrf`` missed by 63.2 ps at WC, on netlists of both units that
-       predate their present read request path.
+       (``syn/README.rst`` section 2.1). It has not been run to its end. All
+       eleven units have been synthesized alone (section 6.1), but on
+       different commits, and the netlists of ``ncv_mem``, ``ncv_ialu``,
+       ``ncv_fpu``, ``ncv_rob`` and ``ncv_rename`` were built from RTL that
+       has changed since, so the linked run refuses them. The paths between
+       units are therefore not timed.
    * - Full-design layout
      - Only ``ncv_ras`` (on commit 1da7325, before the RAS event classes)
        and ``ncv_dispatch`` have been laid out (``make pnr UNIT=<unit>``,
        ``syn/README.rst`` section 6.3). ``ncv_rob`` takes a reduced ROB depth
-       and ``ncv_ialu`` one lane for their layouts, and the layout of the
-       one-lane ``ncv_ialu`` has not been run. The other units past 40,000
-       cells do not yet take their sizes from ``Cfg``, so they cannot be
-       laid out at reduced
-       size.
+       and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts, and these
+       three layouts have not been run. The one-lane ``ncv_ialu`` and
+       ``ncv_fpu`` still hold 82,730 and 81,054 cells. ``ncv_issue``,
+       ``ncv_mem``, ``ncv_perm`` and ``ncv_agu`` do not yet take their sizes
+       from ``Cfg``, so they cannot be laid out at reduced size, and
+       ``ncv_vrf`` and ``ncv_rename`` have not been laid out at full size.
    * - Gate-level checks
      - Only the ``ncv_ras`` netlist has been simulated (``make gate-ras``).
        Its unit test passes on the netlist from random initial state with
@@ -387,28 +386,22 @@ measured figure and the make target that measured it.
        right before its gather, reaches 0.474, because each gather waits for
        its index load.
    * - 400 MHz
-     - -1,614.3 ps
-     - Unit synthesis before placement (``make synth UNIT=<unit>``) misses
-       timing in ``ncv_mem`` by 1,614.3 ps at WC, measured before the load
-       read-out was restructured (R channel ID through the read ID lookup and
-       the read-out select into the row count) and meets BC. Synthesized
-       alone, the restructured read-out (``make synth UNIT=ncv_mem_readout``)
-       misses by 289.5 ps, from the gather element table through the walk's
-       row readiness into the element flags, where it missed by 1,197.1 ps
-       before. ``ncv_mem`` as a whole has not been synthesized again
-       (``syn/README.rst`` section 6.2). Synthesized alone,
-       ``ncv_mem_wreng``, ``ncv_mem_stq`` and ``ncv_mem_rd_ids`` meet with
-       267.8 ps, 186.0 ps and 198.1 ps left. ``ncv_issue`` misses by
-       160.2 ps from ``vrf_wb_i`` to ``select_rob_id_o``, an output that is
-       unloaded in the whole design, and meets with 109.3 ps on every other
-       end point. No path runs from ``flush_i`` to the address-unit and
-       permutation micro-ops. Its VRF read request leaves the unit 977 ps
-       into the cycle, 227 ps past the 750 ps share of a path into
-       ``ncv_vrf``. The bottom-up full-design
-       run (``make synth-hier``) has not finished, so the paths between units
-       are timed only for the six units whose netlists were built, where one
-       path from ``ncv_issue`` into ``ncv_vrf`` misses by 63.2 ps. Only
-       ``ncv_ras`` has been laid out (``syn/README.rst``).
+     - -160.2 ps
+     - Unit synthesis before placement (``make synth UNIT=<unit>``,
+       ``syn/README.rst`` section 6.1 with the commit of each unit) meets at
+       WC in nine units. ``ncv_mem`` misses by 153.3 ps, from ``flush_i``
+       into the address-queue count of the store table, measured on commit
+       2c4f742, and meets BC. ``ncv_issue`` misses by 160.2 ps from
+       ``vrf_wb_i`` to ``select_rob_id_o``, an output that is unloaded in the
+       whole design, and meets with 109.3 ps on every other end point. No
+       path runs from ``flush_i`` to the address-unit and permutation
+       micro-ops. Only the linked full-design run (``make synth-hier``)
+       signs off the clock, because the unit port budgets are not shares of
+       one cycle. It has not been run to its end, so the paths between
+       units are not timed. An earlier partial link of six units found one
+       path from ``ncv_issue`` into ``ncv_vrf`` missing by 63.2 ps, on
+       netlists of both units that predate their present read request path.
+       The layouts are listed under the full-design layout row above.
    * - Mutants
      - 52 of the 53 run killed
      - Meets the target on the rows run (``make mutants``, in CI). Every

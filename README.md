@@ -73,7 +73,7 @@ target that produced it.
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing. `ncv_mem` missed by 1,614.3 ps before its load read-out was restructured, and the read-out alone now misses by 289.5 ps. `ncv_issue` misses by 160.2 ps on a port-to-port path to an output that is unloaded in the whole design | 0 ps | `make synth UNIT=<unit>` |
+| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing (`syn/README.rst` section 6.1 names the commit of each). `ncv_mem` misses by 153.3 ps from `flush_i` into the store table's address-queue count (commit 2c4f742). `ncv_issue` misses by 160.2 ps on a port-to-port path to an output that is unloaded in the whole design. The linked full-design run (`make synth-hier`), which alone signs off the clock, has not been run to its end | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (commit 10190aa) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 52 of the 53 run on the present tree (24 of 24 targeted rows), row 25 waived as equivalent (argued, not proved on the present rename stage), row 28 not run again | 54, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 2425290) | 90 % | `make coverage` |
