@@ -333,9 +333,9 @@ instruction of the V extension that the interface calls legal executes.
        and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts, and these
        three layouts have not been run. The one-lane ``ncv_ialu`` and
        ``ncv_fpu`` still hold 82,730 and 81,054 cells. ``ncv_issue``,
-       ``ncv_mem``, ``ncv_perm`` and ``ncv_agu`` do not yet take their sizes
-       from ``Cfg``, so they cannot be laid out at reduced size, and
-       ``ncv_vrf`` and ``ncv_rename`` have not been laid out at full size.
+       ``ncv_mem`` and ``ncv_perm`` do not yet take their sizes from
+       ``Cfg``, so they cannot be laid out at reduced size, and ``ncv_agu``,
+       ``ncv_vrf`` and ``ncv_rename`` have not been laid out.
    * - Gate-level checks
      - Only the ``ncv_ras`` netlist has been simulated (``make gate-ras``).
        Its unit test passes on the netlist from random initial state with
