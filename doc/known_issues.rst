@@ -347,7 +347,9 @@ instruction of the V extension that the interface calls legal executes.
 =========
 
 The following table gives each target of the requirements with its
-measured figure and the make target that measured it.
+measured figure and the make target that measured it. The bandwidth, FMA
+chain, kill, gather and reads-outstanding figures were measured by
+``make test`` on commit 905105e.
 
 .. list-table:: Targets
    :header-rows: 1

@@ -65,7 +65,7 @@ the flow not yet done.
 The following figures were measured on this repository. Each names the make
 target that produced it. The five performance figures and the reads
 outstanding were measured by `make test` on commit 905105e, whose memory and
-issue RTL is that of this release.
+issue RTL is the present one.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
