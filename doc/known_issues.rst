@@ -322,9 +322,9 @@ instruction of the V extension that the interface calls legal executes.
        each unit alone and then links and times the whole netlist
        (``syn/README.rst`` section 2.1). It has not been run to its end. All
        eleven units have been synthesized alone (section 6.1), but on
-       different commits, and the netlists of ``ncv_mem``, ``ncv_ialu``,
-       ``ncv_fpu``, ``ncv_rob`` and ``ncv_rename`` were built from RTL that
-       has changed since, so the linked run refuses them. The paths between
+       different commits, and the netlists of ``ncv_mem``, ``ncv_ialu`` and
+       ``ncv_fpu`` were built from RTL that has changed since, so the linked
+       run refuses them. The paths between
        units are therefore not timed.
    * - Full-design layout
      - Only ``ncv_ras`` (on commit 1da7325, before the RAS event classes)
