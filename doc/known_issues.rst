@@ -249,6 +249,14 @@ commit 905105e, which holds it, so neither is listed in section 1.
 This is the assertion at which ``random_spec_s2`` stops. No other test
 failed a run.
 
+On the RTL of commit b1e09fd, which holds the load table fix and is the
+present RTL, 260 more runs passed: ``random_spec`` seeds 400 to 479, and
+seeds 400 to 419 of ``kill_gather``, ``reset_traffic``,
+``reset_traffic_stores``, ``random_mem``, ``random_fp_reduction_kill_all``,
+``commit_resolve_kill``, ``fault_first_trim``, ``ldb_double`` and
+``stb_double``, with the same plusargs. The whole top-level suite passed on
+the same simulator except ``reads_outstanding`` (section 1).
+
 The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
 240 of ``random_spec`` were run with it and, on the same RTL, with the
 previous host model, which never committed in the cycle of a resolve. 20
