@@ -146,7 +146,7 @@ def evidence(text):
     return lines[-1].strip()[:160] if lines else ""
 
 
-def run_test(test, copy, build, limit):
+def run_test(test, copy, build, limit, build_limit):
     """Returns (outcome, detail, seconds). Outcome is pass, fail, build, timeout or crash."""
     build_command, run_command, folder = commands(test, copy, build)
     log_path = os.path.join(os.path.dirname(build), os.path.basename(build) + ".log")
@@ -154,9 +154,9 @@ def run_test(test, copy, build, limit):
     seconds = 0.0
     with open(log_path, "w", encoding="utf-8") as log:
         if build_command:
-            code, seconds = shell(build_command, folder, log, limit)
+            code, seconds = shell(build_command, folder, log, build_limit)
             if code is None:
-                return "timeout", f"build exceeded {limit} s", seconds
+                return "timeout", f"build exceeded {build_limit} s", seconds
             if code != 0:
                 return "build", f"build failed, log {log_path}", seconds
         code, elapsed = shell(run_command, folder, log, limit)
@@ -196,6 +196,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", default="", help="comma-separated row ids")
     parser.add_argument("--limit", type=int, default=1200, help="wall-clock seconds per test")
+    # A top-level row builds the whole simulator, which alone can take
+    # longer than a test while other rows compile beside it
+    parser.add_argument("--build-limit", type=int, default=3600,
+                        help="wall-clock seconds for the simulator build of a top-level row")
     parser.add_argument("--tree", default=ROOT, help="checkout whose rtl/ and dv/ are used")
     options = parser.parse_args()
     global TREE
@@ -245,7 +249,7 @@ def main():
         if not test.startswith("top/"):
             shutil.copytree(os.path.join(build_root, "base-build", test.replace("/", "-")), build,
                             symlinks=True)
-        outcome, detail, seconds = run_test(test, copy, build, options.limit)
+        outcome, detail, seconds = run_test(test, copy, build, options.limit, options.build_limit)
         if outcome == "fail":
             shutil.rmtree(os.path.join(copy, "build"), ignore_errors=True)
             return "killed", detail, seconds
