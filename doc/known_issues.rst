@@ -428,7 +428,10 @@ chain, kill, gather and reads-outstanding figures were measured by
        and every cover point of the verification plan was hit. Every
        exclusion in ``dv/coverage/exclusions.tsv`` (152 points) carries its
        reason. The instrumented build took 30 minutes and the test runs
-       231 s at three jobs, on a loaded machine.
+       231 s at three jobs, on a loaded machine. ``make coverage`` is kept
+       out of CI as a release check, because ``bash .ci/run`` alone took
+       more than 90 minutes on the same loaded machine (commit 905105e), so
+       CI with coverage would not stay within 90 minutes there.
 
 5 Weaknesses
 ============
