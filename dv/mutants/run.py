@@ -224,7 +224,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = {test: pool.submit(run_test, test, base_copy,
                                      os.path.join(build_root, "base-build", test.replace("/", "-")),
-                                     options.limit) for test in tests}
+                                     options.limit, options.build_limit) for test in tests}
         for test, future in futures.items():
             outcome, detail, seconds = future.result()
             baseline[test] = outcome == "pass"
