@@ -413,13 +413,14 @@ chain, kill, gather and reads-outstanding figures were measured by
        netlists of both units that predate their present read request path.
        The layouts are listed under the full-design layout row above.
    * - Mutants
-     - 52 of the 53 run killed
-     - Meets the target on the rows run (``make mutants``, in CI). Every
-       targeted row is killed. Row 25 survives and is waived as equivalent
-       by argument. ``eqy`` proved it on the earlier rename stage but fails
-       on 21 of 1,599 partitions of the present one. Row 28 (top-level test)
-       was not run on the present tree, and the time of a whole run under
-       ``.ci/run`` with both tables has not been measured.
+     - 52 of 54 killed
+     - ``make mutants`` in ``bash .ci/run`` on commit 905105e, 2,748 s at
+       six jobs on a loaded machine. Every targeted row is killed. Row 25
+       survives and is waived as equivalent by argument. ``eqy`` proved it
+       on the earlier rename stage but fails on 21 of 1,599 partitions of
+       the present one. Row 28 (top-level test) was not run in that run
+       because its simulator build passed the wall-clock limit, which now
+       gives the build 3600 s (``dv/mutants/README.rst`` section 4).
    * - Coverage
      - 99.2 % lines, 98.6 % branches
      - Meets 90 % of each (``make coverage`` on commit 2425290, top-level

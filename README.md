@@ -77,7 +77,7 @@ issue RTL is the present one.
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
 | Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing (`syn/README.rst` section 6.1 names the commit of each). `ncv_mem` misses by 153.3 ps from `flush_i` into the store table's address-queue count (commit 2c4f742). `ncv_issue` misses by 160.2 ps on a port-to-port path to an output that is unloaded in the whole design. The linked full-design run (`make synth-hier`), which alone signs off the clock, has not been run to its end | 0 ps | `make synth UNIT=<unit>` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (commit 10190aa) | all pass | `make formal` |
-| Deliberate test bugs (mutants) killed | 52 of the 53 run on the present tree (24 of 24 targeted rows), row 25 waived as equivalent (argued, not proved on the present rename stage), row 28 not run again | 54, at most two waived | `make mutants` |
+| Deliberate test bugs (mutants) killed | 52 of 54 in `bash .ci/run` on commit 905105e (2,748 s at six jobs): row 25 waived as equivalent (argued, not proved on the present rename stage), row 28 not run because its simulator build passed the wall-clock limit on a loaded machine (killed in every earlier whole run; the build now has its own limit) | 54, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 2425290) | 90 % | `make coverage` |
 | Layout of `ncv_ras` (commit 1da7325, before the RAS event classes) and `ncv_dispatch` (commit dcaa864, RTL unchanged since) | both routed with 0 DRC. `ncv_ras` setup 594 / 896 ps and hold 33 / 17 ps at WC / BC, `ncv_dispatch` setup 506 / 868 ps and hold 53 / 17 ps. The nine other units are not laid out | no negative slack | `make pnr UNIT=<unit>` |
 
