@@ -337,7 +337,8 @@ instruction of the V extension that the interface calls legal executes.
    * - Full-design layout
      - Only ``ncv_ras`` (on commit 1da7325, before the RAS event classes)
        and ``ncv_dispatch`` have been laid out (``make pnr UNIT=<unit>``,
-       ``syn/README.rst`` section 6.3). ``ncv_rob`` takes a reduced ROB depth
+       ``syn/README.rst`` section 6.3). Two layouts of the present
+       ``ncv_ras`` were stopped in detailed routing before they finished. ``ncv_rob`` takes a reduced ROB depth
        and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts, and these
        three layouts have not been run. The one-lane ``ncv_ialu`` and
        ``ncv_fpu`` still hold 82,730 and 81,054 cells. ``ncv_issue``,
