@@ -25,292 +25,69 @@ The following table lists the failing tests and the reason for each.
 2 Features not yet verified
 ===========================
 
-Every memory form executes, and the decoder no longer has a switch for
-forms that are not built. The reference model executes every form, and
+Every memory form executes. The reference model executes every form, and
 ``model_vs_spike`` checks it against Spike on gather, scatter (repeated
 offsets, 8-bit indices at EMUL 1/8, 64-bit indices at EMUL 8), strided,
 segment (unit-stride, strided and indexed) and fault-only-first kernels,
 segment fault-only-first included.
 
-Two rules of the model are not checked against Spike. A segment that faults
-partway keeps every field in the registers (``doc/interface.rst`` section 4)
-and in memory, where Spike writes the fields below the faulting one, so the
-kernels place their faults on a segment boundary. The model's trimmed vl of
-a fault-only-first load is not compared with Spike either, because every
-replayed instruction takes vl from the Spike log. Both rules, and every index
-EEW against every SEW and LMUL for indexed stores, are checked by
-hand-computed cases in ``model_selftest``. At the unit, ``fault_first``
-checks a fault-only-first segment that straddles a page boundary, and
-``fault_first_trim`` compares the vl that the unit reports with the model
-and with the position of the fault in about 50 loads per seed.
+The following rules are checked in part only.
 
-Seeds outside the suite were first swept in 1,676 runs of the memory and
-speculation tests (40 to 121 seeds per test, ``+w_after_aw`` included). They
-found a load hold that missed every store in a slot past the end of the store
-table's ring, so a younger load could read memory before an older
-overlapping store was written (this also explained the gathers and tail bytes
-that read stale memory), a read-out that freed a stale row after a
-whole-register load restarted from a read error, and two faults of the
-harness (``random_mem`` could miss a form by chance, and
-``reset_traffic_stores`` could reach its reset with no read in flight). All
-are fixed, and each failing seed stays in the suite.
-
-A first repeat on main commit de48f15 ran 80 new seeds (200 to 279) for each
-of 30 tests, 2,400 runs in all. Of these, 22 failed: 7 of ``random_spec`` at
-four memory read-out assertions (``a_hdr_room``, ``a_rows_in_ring``,
-``a_old_in_order`` and ``a_old_read_written``), 14 of
-``random_fp_reduction_kill_all`` and 1 of ``poison_index``. The FP reduction
-failures were a fault of the host model of that commit. A kill-all took a
-dispatch in its own cycle, and the host continued after that instruction,
-so the reductions that the kill-all had discarded were never executed. The
-present host model offers the oldest discarded program instruction in the
-kill-all cycle, and all 14 seeds pass with it (run on commit 3c3bf2d). The
-``poison_index`` failure was a fault of the test. Its double-bit flip drew
-data bits 0 and 59, a pair with the poison syndrome that is not counted
-(``doc/ras_registers.rst`` section 3). Every double-bit flip of the harness
-now skips the eight such pairs. Seeds 200, 209, 217 and 255 of
-``random_spec``, 204 of ``random_fp_reduction_kill_all`` and 245 of
-``poison_index`` stay in the suite.
-
-The sweep was repeated on main commit 84f029c with 40 new seeds (300 to
-339) for each of 42 tests, 1,680 runs in all. The memory tests are
-``random_mem``, ``mem_strided``, ``mem_indexed``, ``mem_segment`` and
-``mem_backpressure`` (the last four also with ``+w_after_aw``, each counted
-as a test of its own), the four ``mem_matrix`` tests, ``mem_faults``,
-``mem_faults_forms``, ``reset_traffic_stores``, ``store_load_order``,
-``gather_index_widths``, ``fault_first``, ``fault_first_gather``, the three
-``poison`` tests and the tests added since the first repeat:
-``ldb_single``, ``ldb_double``, ``ldb_double_first``, ``ldb_two_classes``,
-``ldb_double_unused``, ``stb_single``, ``stb_double``,
-``buffer_collisions``, ``stride_x0`` (also with ``+w_after_aw``),
-``fault_first_trim`` and ``commit_resolve_kill``. The speculation tests are
-``random_spec``, ``kill_gather``, ``kill_latency`` and ``reset_traffic``,
-and the FP reduction tests are the three ``random_fp_reduction`` tests. A
-run of seed S was given ``+seed=S +verilator+rand+reset+2
-+verilator+seed+(1000+S)`` and had the timeout of its test in
-``dv/tests/tests.tsv``. No run timed out, and no run stopped on the cycle
-watchdog.
-
-Of the 1,680 runs, 2 failed, both of ``random_spec``. The following table
-gives the runs and failures of each test.
-
-.. list-table:: Seed sweep on 84f029c, runs per test
+.. list-table:: Rules checked in part
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 30 70
 
-   * - Test
+   * - Rule
+     - Where it is checked
+   * - Segment that faults partway
+     - The model keeps every field in the registers (``doc/interface.rst``
+       section 4) and in memory, where Spike writes the fields below the
+       faulting one. The kernels place their faults on a segment boundary,
+       so the rule is checked by hand-computed cases in ``model_selftest``
+       only.
+   * - Trimmed vl of a fault-only-first load
+     - Not compared with Spike, because every replayed instruction takes vl
+       from the Spike log. ``model_selftest`` checks the model, and
+       ``fault_first_trim`` compares the vl that the unit reports with the
+       model and with the position of the fault in about 50 loads per seed.
+   * - Index EEW against every SEW and LMUL for indexed stores
+     - ``model_selftest`` only.
+   * - Address fault ahead of poisoned store data at one element
+     - ``model_selftest`` only. ``poison_store`` and ``poison_store_forms``
+       place no address fault on a poisoned element.
+   * - Buffer bit flips
+     - The tests flip data bits only, because they find a word in its row by
+       content, and the check bits cannot be found that way.
+   * - Read time-out in the cycle of a late response
+     - RAS and memory unit tests only. The top-level harness cannot place
+       the two in one cycle.
+
+Seeds outside the suite are swept from time to time over the memory,
+speculation and FP reduction tests. A run of seed S is given ``+seed=S
++verilator+rand+reset+2 +verilator+seed+(1000+S)`` and the timeout of its
+test in ``dv/tests/tests.tsv``. The smallest failing seed of every failure
+signature stays in the suite. The sweeps on recent RTL are given below.
+
+.. list-table:: Seed sweeps
+   :header-rows: 1
+   :widths: 14 46 14 26
+
+   * - Commit
+     - Tests and seeds
      - Runs
-     - Failed
-   * - ``random_mem``
-     - 40
-     - 0
-   * - ``mem_strided``
-     - 40
-     - 0
-   * - ``mem_strided`` with ``+w_after_aw``
-     - 40
-     - 0
-   * - ``mem_indexed``
-     - 40
-     - 0
-   * - ``mem_indexed`` with ``+w_after_aw``
-     - 40
-     - 0
-   * - ``mem_segment``
-     - 40
-     - 0
-   * - ``mem_segment`` with ``+w_after_aw``
-     - 40
-     - 0
-   * - ``mem_backpressure``
-     - 40
-     - 0
-   * - ``mem_backpressure`` with ``+w_after_aw``
-     - 40
-     - 0
-   * - ``mem_matrix_strided``
-     - 40
-     - 0
-   * - ``mem_matrix_indexed``
-     - 40
-     - 0
-   * - ``mem_matrix_segment``
-     - 40
-     - 0
-   * - ``mem_matrix_segment_indexed``
-     - 40
-     - 0
-   * - ``mem_faults``
-     - 40
-     - 0
-   * - ``mem_faults_forms``
-     - 40
-     - 0
-   * - ``reset_traffic_stores``
-     - 40
-     - 0
-   * - ``store_load_order``
-     - 40
-     - 0
-   * - ``gather_index_widths``
-     - 40
-     - 0
-   * - ``fault_first``
-     - 40
-     - 0
-   * - ``fault_first_gather``
-     - 40
-     - 0
-   * - ``poison_index``
-     - 40
-     - 0
-   * - ``poison_store``
-     - 40
-     - 0
-   * - ``poison_store_forms``
-     - 40
-     - 0
-   * - ``ldb_single``
-     - 40
-     - 0
-   * - ``ldb_double``
-     - 40
-     - 0
-   * - ``ldb_double_first``
-     - 40
-     - 0
-   * - ``ldb_two_classes``
-     - 40
-     - 0
-   * - ``ldb_double_unused``
-     - 40
-     - 0
-   * - ``stb_single``
-     - 40
-     - 0
-   * - ``stb_double``
-     - 40
-     - 0
-   * - ``buffer_collisions``
-     - 40
-     - 0
-   * - ``stride_x0``
-     - 40
-     - 0
-   * - ``stride_x0`` with ``+w_after_aw``
-     - 40
-     - 0
-   * - ``fault_first_trim``
-     - 40
-     - 0
-   * - ``commit_resolve_kill``
-     - 40
-     - 0
-   * - ``random_spec``
-     - 40
-     - 2
-   * - ``kill_gather``
-     - 40
-     - 0
-   * - ``kill_latency``
-     - 40
-     - 0
-   * - ``reset_traffic``
-     - 40
-     - 0
-   * - ``random_fp_reduction``
-     - 40
-     - 0
-   * - ``random_fp_reduction_spec``
-     - 40
-     - 0
-   * - ``random_fp_reduction_kill_all``
-     - 40
-     - 0
+     - Result
+   * - 84f029c
+     - Seeds 300 to 339 of 42 memory, speculation and FP reduction tests
+     - 1,680
+     - 2 failed (``random_spec`` 316 and 321, ``a_reader_flush``), both
+       pass from 905105e on
+   * - b1e09fd
+     - ``random_spec`` seeds 400 to 479, seeds 400 to 419 of nine memory,
+       speculation and FP reduction tests
+     - 260
+     - All passed
 
-The following table groups the failures by their first message. The
-smallest failing seed of each signature is kept in the suite. Commit 84f029c
-predates the load table fix described below, and both failing seeds pass on
-commit 905105e, which holds it, so neither is listed in section 1.
-
-.. list-table:: Seed sweep on 84f029c, failure signatures
-   :header-rows: 1
-   :widths: 35 30 10 25
-
-   * - Signature
-     - Test
-     - Failed runs
-     - Seeds
-   * - Assertion ``a_reader_flush``
-     - ``random_spec``
-     - 2
-     - 316 (cycle 2853), 321 (cycle 2129)
-
-This is the assertion at which ``random_spec_s2`` stops. No other test
-failed a run.
-
-On the RTL of commit b1e09fd, which holds the load table fix and is the
-present RTL, 260 more runs passed: ``random_spec`` seeds 400 to 479, and
-seeds 400 to 419 of ``kill_gather``, ``reset_traffic``,
-``reset_traffic_stores``, ``random_mem``, ``random_fp_reduction_kill_all``,
-``commit_resolve_kill``, ``fault_first_trim``, ``ldb_double`` and
-``stb_double``, with the same plusargs. The whole top-level suite passed on
-the same simulator except ``reads_outstanding`` (section 1).
-
-The host model now draws commit, resolve and kill in one cycle. Seeds 1 to
-240 of ``random_spec`` were run with it and, on the same RTL, with the
-previous host model, which never committed in the cycle of a resolve. 20
-seeds failed with the present model and 23 with the previous one. Every
-failure but one was one of the four memory read-out assertions above, and
-each of the four occurred with both models. The remaining failure (seed 5
-with the previous model) was the ROB assertion that a write-back named an
-entry outside its window. A probe of the register file write ports showed
-the load write port writing p4 with ROB id 29 at cycle 1085, 30 cycles after
-that id (a ``vsm.v``, which writes no register) was committed. By then p4
-belonged to a younger instruction, so the fault corrupted a register.
-
-One fault of the load table was found and fixed. A flush set the table
-count to the distance from the head to the oldest flushed load, and that
-distance was subtracted at the width of the count rather than of the slot
-index. When the oldest flushed load sat in a slot below the head, past the
-end of the ring, the count came out 32 too high, and the read-out went on to
-drain stale entries whose rows, old destination registers and ROB IDs
-belonged to loads that had left the table. The distance is now taken modulo
-the table depth. The unit test ``flush_ring_wrap`` flushes a load past the
-end of the ring from every head slot, and it stops in ``a_rows_in_ring``
-without the fix.
-
-The seeds once listed in section 1 for these assertions were not traced.
-On main commit 8a1e5ef, just before the fix, each of them already passed
-with the cycle count it has after the fix, and the change that moved them
-was not looked for. Seeds 1 to 120 of ``random_spec`` were then run on that
-commit, and 7 failed (2, 17, 47, 78, 101, 111 and 118, seed 2 being a row of
-the suite) in ``a_hdr_room``, ``a_rows_in_ring``, ``a_old_in_order`` and the
-reader assertion ``a_reader_flush``. With the fix, seeds 1 to 279 pass with
-the present host model and seeds 1 to 240 with the previous one, so every
-seed named in this section passes, seed 5 included.
-
-The last seed of ``reset_traffic_stores`` with no read at its reset (seed
-68) stalled in the harness, not in the unit. The test holds a branch open
-for the whole round so that no store commits, and then waited for a read.
-Every load left in the round was younger than a store whose bounding range
-it overlapped, so it waited for that store to be written, which the open
-branch prevented. Resolving the branch at that point let the stores commit
-and the held load send its read. The loads of the held round now read the
-1 GiB page and its stores write the 4 KiB pages. Seeds 1 to 150 then
-passed, with 1 to 48 reads in flight at each of their 300 resets.
-
-The model reports an address fault ahead of a poisoned store data word at
-the same element (``doc/interface.rst`` section 6). The poison tests mark
-their store data words as such for the model, but ``poison_store`` and
-``poison_store_forms`` place no address fault on the poisoned element, so
-that precedence is checked in ``model_selftest`` only.
-
-Bits are flipped in the load and store buffers only in data bits, because
-the tests find a word in its row by content and the check bits cannot be
-found that way. A read time-out cannot be placed in the cycle of a late
-response from the top, so that collision is checked in the RAS and memory
-unit tests only.
+No sweep has been run on the present RTL of the store table.
 
 3 Features not built
 ====================
@@ -482,27 +259,15 @@ of them fails a test today.
    * - Store flush accounting
      - The store table counts the address-queue entries and data beats kept
        at a flush from positions recorded at each store's header and first
-       data beat. The earlier count, a sum over the 32 slots, gave a
-       different count at one flush of ``random_spec_s2`` during the change
-       that replaced it (d5f52c1), and the ``a_data_room`` assertion
-       followed. The difference has not been reproduced on committed RTL. A
-       probe over the 32 slots compared the sum with the running counts in
-       every cycle and with the positional count at every flush, and checked
-       each store's data start, its data ROB ID against its header and the
-       header of every first beat. On b4bdd68, the last RTL with the sum
-       (built with the not-built list of its parent, which that commit
-       dropped), it ran on the ``random_spec_s2`` row and ``random_spec``
-       seeds 1 to 40. On ac0641d with the sum put back, it ran on the 69
-       simulator rows of that commit, ``random_spec`` seeds 1 to 300 and
-       seeds 100 to 130 of eight other memory and speculation tests, 578
-       runs in all. No count differed and no slot was found in a wrong
-       state, so the cause is not known. The runs that failed (4 on b4bdd68
-       and 14 on ac0641d) stopped on checks outside the store counts. Both
-       counts are now asserted against the sums over the slots
-       (``doc/microarchitecture.rst`` section 9.3). The memory unit case
-       ``store_flush_accounting`` flushes a store mid-beat, with no beat in
-       and in the cycle of a commit, while the slot ring and both buffers
-       wrap.
+       data beat. An earlier count, a sum over the 32 slots, once disagreed
+       with it at one flush of ``random_spec_s2`` on uncommitted RTL, and the
+       cause was not found. A probe comparing both counts in every cycle and
+       at every flush saw no difference in about 620 runs on committed RTL. Both
+       counts are asserted against the sums over the slots in every cycle
+       (``a_aq_sum``, ``a_data_sum``) and at every flush (``a_flush_kept``),
+       and the memory unit case ``store_flush_accounting`` flushes a store
+       mid-beat, with no beat in and in the cycle of a commit, while the slot
+       ring and both buffers wrap.
    * - Integer unit netlist
      - ``ncv_ialu`` is synthesized with the front end's instance caching
        (``SLANG_ARGS_ncv_ialu`` in ``syn/syn.mk``), so the four lanes of each
