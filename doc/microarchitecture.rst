@@ -1041,9 +1041,11 @@ The load path is built from the following blocks.
 
 A store takes a slot in the store table at its header and keeps it until its
 last B response. The table has 32 slots and an 8-entry mask side table used
-only by masked stores. A full table holds the next store header back. The
-store-data sequencer delivers register beats in program order, and the first
-beat of a store waits until its header is in the table.
+only by masked stores. The masks (8 of 512 bits) stay in flip-flops because
+two of them are read in every cycle, that of the store taking a data beat and
+that of the store forming a W beat. A full table holds the next store header
+back. The store-data sequencer delivers register beats in program order, and
+the first beat of a store waits until its header is in the table.
 
 The following table lists the store buffers.
 
