@@ -74,8 +74,8 @@ there. Where no test reaches the failing case itself, the entry says so.
        against a 64-beat store buffer, could never be fully buffered and hung
        the unit.
      - Store data is kept as register beats (at most 16 per store) and a
-       512-entry store address queue holds one translated entry per element,
-       segment or burst.
+       512-entry store address queue holds one translated entry per burst,
+       strided block or indexed piece.
      - Not covered as stated. Strided stores run at every EEW and LMUL in
        ``mem_strided_s1`` and ``mem_matrix_strided_s1``, but no test places
        512 one-beat writes of a single store.
@@ -133,7 +133,7 @@ there. Where no test reaches the failing case itself, the entry says so.
        Loads without vector sources skip the Read stage, and no stage may be
        added on that path.
      - Top-level ``bw_vle64``, which prints the figure against the target
-       (90.8 %, recorded at commit 23edc7f, verification plan section 5).
+       (verification plan, section 5).
    * - R10
      - major
      - Stores that woke on their data blocked the in-order load-store queue
@@ -177,9 +177,9 @@ there. Where no test reaches the failing case itself, the entry says so.
      - A consumer chained on a load took the FMA sequencer and waited for a
        beat that an older store held back. An older FP add, which the store's
        commit waited for, found no free sequencer, and the unit hung.
-     - A consumer of a load that has not written its whole group takes a
-       sequencer only when no older instruction for that pipe waits in its
-       queue.
+     - An instruction with a source group that is not completely written
+       takes a sequencer only when no older instruction for that pipe waits
+       in its queue.
      - ``unit-issue`` (``tb_issue_chain``: an older FP add must get the FPU
        sequencer ahead of chained consumers that woke earlier, or the store
        it holds never commits).
