@@ -784,10 +784,11 @@ Every R beat (valid, ID, data, response and last) is registered at the entry
 of the read engine, before the read ID lookup, as the B response is. The
 register is emptied in every cycle, so it needs no skid slot. RREADY is
 driven from a flop that is low in reset and high from the first cycle after
-it, and the engine never holds a beat back. The registered beat is written
-with check bits into the load buffer row named by its ID. The read-out drains
-the oldest load's destination beats in order and writes the VRF one beat per
-cycle.
+it, gated only by the expiry hold of section 9.6, which is formed from
+registers. The read-out never holds a beat back. The registered beat is
+written with check bits into the load buffer row named by its ID. The
+read-out drains the oldest load's destination beats in order and writes the
+VRF one beat per cycle.
 
 The following table gives the load stages, counted from the last R beat of a
 destination beat, taken from the bus at cycle n, when the read-out is waiting
@@ -1323,21 +1324,18 @@ d = 5 and a = 3. The following table places each cycle of the loop.
      - Channel register, load hold, read ID and AR
 
 The memory engines own cycles 1 to 3 of d, the load status of cycle 4 and the
-AR of a. The R entry register takes cycle 1. Before it was added, the beat
-was written and selected in cycle 1 and waited in the write queue for
-cycle 3. An empty write queue now offers the aligned beat in the cycle of the
-align, so d stays at 5 cycles and the loop at 15 + 5 + 3 + 40 = 63 cycles.
-A buffer read after the row is marked filled, or an AR register behind the
-channel register, would each add a cycle to the loop, which is why neither
-is there. No further stage may be added on this path. An earlier read-out
-that selected from the registered row states alone took 572 cycles in
-``bw_vle64`` (89.5 %, ``make test``, recorded at commit f06ef76), which is
-why the row of the registered R beat is compared in the cycle of its lookup
-(section 9.2).
+AR of a. The R entry register takes cycle 1, and an empty write queue
+offers the aligned beat in the cycle of the align, so d is 5 cycles and the
+loop 15 + 5 + 3 + 40 = 63 cycles. A buffer read after the row is marked
+filled, or an AR register behind the channel register, would each add a
+cycle to the loop, which is why neither is there. For the same reason the
+row of the registered R beat is compared in the cycle of its lookup instead
+of being selected from the registered row states (section 9.2). No further
+stage may be added on this path.
 
-The following table gives the stream figures as they were recorded at
-commit fc12bd9, with the R entry register and the counters of section 9.2 in
-place. They have not been measured again on later RTL.
+The following table gives the stream figures of the memory engines alone,
+measured by ``make unit-mem`` on commit 2b34825. The whole-unit figures are
+the targets of the verification plan, section 5.
 
 .. list-table:: Load stream figures
    :header-rows: 1
@@ -1356,14 +1354,3 @@ place. They have not been measured again on later RTL.
    * - vluxei64 at LMUL 8, 1024 elements over 1 MiB, memory engines alone
      - 1117 cycles
      - ``make unit-mem``
-   * - vle64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last VRF
-       write
-     - 564 cycles, 90.8 % of 32 B per cycle
-     - ``make test`` (``bw_vle64``)
-   * - vse64 at LMUL 8 over 16 KiB, whole unit, first dispatch to last W beat
-     - 544 cycles, 94.1 % of 32 B per cycle
-     - ``make test`` (``bw_vse64``)
-   * - vluxei64 at LMUL 8, 1024 elements over 1 MiB, whole unit, index
-       registers loaded ahead
-     - 1333 cycles, 0.768 elements per cycle
-     - ``make test`` (``gather``)
