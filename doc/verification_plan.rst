@@ -494,6 +494,7 @@ make target that runs each one.
      - ``tb_fpu_fma``, ``tb_fpu``
      - Lane FMA against the SoftFloat vectors of ``dv/tests/cases/``, and
        ``ncv_fpu`` instruction sequences with backpressure, kills and reset
+       at four lanes and again at one lane (``FPU_REDUCED_LANES``)
    * - ``unit-fpu_divsqrt``
      - ``tb_fpu_divsqrt``
      - FP divide and square-root lane at one and two steps per cycle against
@@ -697,11 +698,11 @@ of the code that the SECDED unit test also uses.
 
 The targets are measured against the fixed memory mode (40 cycles from AR or AW
 handshake to the first R beat or B, no backpressure), with the host committing
-in the completion cycle. Each figure is printed by its row of ``make test``.
-The results below are those recorded in the project documents at commit
-23edc7f. The RTL has changed since then, and the figures have not been
-measured again on the present tree. The following table gives the definition
-of each figure, its target and that result.
+in the completion cycle. Each figure is printed by its row of ``make test``,
+and the results below were measured by ``make test`` on commit 905105e. Of
+the present RTL, only the integer and FP units differ from that commit. The
+following table gives the definition of each figure, its target and that
+result.
 
 .. list-table:: Targets
    :header-rows: 1
