@@ -89,6 +89,7 @@ The limit in ``WDOG_LIMIT`` is counted in ticks of the watchdog prescaler of
 the memory engines, one tick every 16 cycles (microarchitecture, section
 9.6). An outstanding AXI ID expires between one and two limits after it
 became busy, so the reset value of 256 ticks gives 4,096 to 8,192 cycles.
+A limit of 0 acts as a limit of 1.
 
 3 Error classes
 ===============
