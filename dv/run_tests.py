@@ -44,11 +44,22 @@ def known_issues(path):
     names = set()
     if not os.path.exists(path):
         return names
+    # Only the table of section 1 lists failing tests
+    in_table = False
+    found = False
     with open(path, encoding="utf-8") as doc:
         for line in doc:
+            if line.startswith(".. list-table::"):
+                in_table = line.strip() == ".. list-table:: Failing tests"
+                found = found or in_table
+                continue
+            if re.match(r"^2 ", line):
+                break
             match = re.match(r"^\s*\*\s+-\s+``([\w.\-]+)``", line)
-            if match:
+            if in_table and match:
                 names.add(match.group(1))
+    if not found:
+        raise SystemExit(f"{path}: no failing-tests table found")
     return names
 
 
