@@ -242,8 +242,9 @@ of them fails a test today.
      - Compares, min/max, sign, class, estimate and convert results take the
        FMA depth of six cycles instead of two, which adds chaining latency.
        A divide beat stops the FP pipe. The divider of each lane takes 14
-       iteration cycles for an FP64 element (7 for an FP32 pair) besides its
-       prepare and round states, and divide throughput is not measured by a
+       iteration cycles for an FP64 element and 7 for each FP32 element,
+       with the two elements of a pair one after the other, besides its
+       prepare and round states. Divide throughput is not measured by a
        test.
    * - Store address queue width
      - An entry holds 78 bits, so the queue takes eight fakeregfile_128x64
@@ -276,9 +277,10 @@ of them fails a test today.
        of the coarse netlist with and without it, not by an equivalence proof
        or a gate-level simulation.
    * - Issue-queue area
-     - The issue unit holds about 34,800 flops, most of them queue payloads of
-       about 600 bits per entry and the six-beat operand streams of the FP
-       sequencer.
+     - The issue unit holds 33,499 flops after synthesis, most of them queue
+       payloads of 467 bits (integer and multiply/FP) and 428 bits (permute
+       and load-store) per entry and the six-beat operand streams of the FP
+       sequencer (``syn/README.rst`` section 6.7).
    * - Rename proof
      - ``formal/rename_freelist.sby`` proves register ownership without
        bound at 4 architectural and 8 physical registers, 2 checkpoints and
