@@ -1094,10 +1094,27 @@ fakeregfile_128x64 macros.
 
 Requests always belong to the newest store header, so the header's record is
 also kept in a register of its own, and the request path does not go through
-the slot mux. Entries and data beats are appended in store order, so a flush
-keeps those below the first entry and first beat of the oldest flushed store,
-whose positions are recorded when its header and its first data beat arrive.
-The address queue and the walk start of its entries are in ncv_mem_staq.
+the slot mux. The address queue is kept as a head pointer and a fill count,
+and the data buffer as a head and a tail pointer. The address queue keeps a
+count rather than a tail because the request ready is taken from it.
+Entries and data beats are appended in store order, so a flush keeps those
+ahead of the first entry and first beat of the oldest flushed store. The
+address queue and the walk start of its entries are in ncv_mem_staq.
+
+A flush takes effect in the store table in its own cycle. Its ROB ID is
+compared with every slot in place, without a rotation to the head. The
+stores a flush reaches are consecutive in program order, so the oldest of
+them is the slot reached whose predecessor is not reached, or the head slot
+itself. That slot, as a one-hot vector, selects with an AND-OR the values
+held for it: the position of its first data beat, which becomes the data
+buffer tail, the mask pointer of its header and the address queue count
+that a flush from it leaves. The position is recorded with the first beat.
+The count (the entries ahead of the store's first one) is set with the
+header and counted down as the drain reads, so no subtraction follows the
+select. The slot also selects its distance to the head, to which the
+header, data and status counts are cut where they would pass it. Whether a
+count passes is compared on every slot ahead of the flush, so no step after
+the select depends on the selected distance.
 
 Both counts are checked in simulation against the slots. In every cycle the
 address queue count, with the entries the drain has already read of its
@@ -1107,7 +1124,11 @@ of the beat counts of the stores from the free slot to the newest store with
 data. At a flush, the kept entries and beats must equal the same sums over the
 stores older than the oldest flushed one. Each store's entries and beats must
 start where those of the store before it end, and a first data beat must
-belong to the next store header.
+belong to the next store header. The oldest flushed store is also found by a
+scan of the slots in program order from the head, and the one-hot select,
+the values it picks and the cut counts must agree with that scan. The count
+held by each slot in the table must equal the distance from the address
+queue head to the first entry of its store.
 
 A store reports its status once its last request and its last data beat are
 in. Its write limit (vl, or the trapping element) is registered with the

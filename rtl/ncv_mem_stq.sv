@@ -100,7 +100,7 @@ module ncv_mem_stq
   logic      [  StSlots-1:0][BlockW-1:0] lo_q;
   logic      [  StSlots-1:0][BlockW-1:0] hi_q;
   data_cnt_t [  StSlots-1:0]             data_base_q;
-  aq_cnt_t   [  StSlots-1:0]             aq_start_q;
+  aq_cnt_t   [  StSlots-1:0]             aq_keep_q;
   logic      [  StSlots-1:0][       4:0] data_cnt_q;
   logic      [  StSlots-1:0]             data_done_q;
   rob_id_t   [  StSlots-1:0]             data_rob_q;
@@ -116,23 +116,28 @@ module ncv_mem_stq
   // Flush
   // --------------------------------------------------------------------------
 
-  slot_cnt_t flush_rel;
-  slot_cnt_t commit_bound;
-  logic      st_flush;
-  logic      flush_data;
+  // The flush is decided on the physical slots. The stores it reaches are
+  // consecutive in program order, so the oldest of them is the one whose
+  // predecessor is not reached, or the head. A flush then selects registered
+  // values of that slot with an AND-OR and does not encode its distance to
+  // the head first.
+  logic                    commit_store;
+  slot_cnt_t [StSlots-1:0] slot_rel;
+  logic      [StSlots-1:0] hdr_live;
+  logic      [StSlots-1:0] data_live;
+  logic      [StSlots-1:0] committed;
+  logic      [StSlots-1:0] commit_next;
+  logic      [StSlots-1:0] hdr_hit;
+  logic      [StSlots-1:0] data_hit;
+  logic      [StSlots-1:0] flush_hit;
+  logic      [StSlots-1:0] flush_first;
+  slot_cnt_t               flush_rel;
+  logic                    st_flush;
+  logic                    flush_data;
 
   // The ROB broadcasts a trapping commit and its flush in one cycle, so the
   // store committed in the flush cycle is kept
-  assign commit_bound = commit_n_q + slot_cnt_t'(commit_i.valid && commit_i.is_store);
-
-  // Loops over every slot run on the physical slot, so that head_q feeds
-  // only these subtractors and the two rotations below
-  slot_cnt_t [StSlots-1:0] slot_rel;
-  logic      [StSlots-1:0] hdr_hit;
-  logic      [StSlots-1:0] data_hit;
-  logic      [StSlots-1:0] hdr_hit_rel;
-  logic      [StSlots-1:0] data_hit_rel;
-  logic      [StSlots-1:0] flush_hit_rel;
+  assign commit_store = commit_i.valid && commit_i.is_store;
 
   // The distance to the head is taken in slot width, so that a slot past the
   // end of the ring wraps. A cast to the count width would widen the
@@ -140,39 +145,37 @@ module ncv_mem_stq
   always_comb begin
     for (int s = 0; s < StSlots; s++) begin
       slot_rel[s] = {1'b0, slot_t'(slot_t'(s) - head_q)};
-      hdr_hit[s]  = flush_hits(flush_i, info_q[s].rob_id);
+      hdr_live[s] = slot_rel[s] < hdr_n_q;
+      data_live[s] = slot_rel[s] < data_n_q;
+      committed[s] = slot_rel[s] < commit_n_q;
+      commit_next[s] = slot_rel[s] == commit_n_q;
+      hdr_hit[s] = flush_hits(flush_i, info_q[s].rob_id);
       data_hit[s] = flush_hits(flush_i, data_rob_q[s]);
+      flush_hit[s] = !committed[s] && !(commit_store && commit_next[s])
+                     && ((hdr_live[s] && hdr_hit[s]) || (data_live[s] && data_hit[s]));
     end
-    hdr_hit_rel  = StSlots'({hdr_hit, hdr_hit} >> head_q);
-    data_hit_rel = StSlots'({data_hit, data_hit} >> head_q);
 
-    // flush_data (the flush reaches a store with data) is taken from the
-    // hits directly rather than from flush_rel, to keep it off the encoder
-    flush_data   = 1'b0;
-    for (int i = 0; i < StSlots; i++) begin
-      flush_hit_rel[i] = slot_cnt_t'(i) >= commit_bound
-                         && ((slot_cnt_t'(i) < hdr_n_q && hdr_hit_rel[i])
-                             || (slot_cnt_t'(i) < data_n_q && data_hit_rel[i]));
-      if (flush_hit_rel[i] && slot_cnt_t'(i) < data_n_q) begin
-        flush_data = 1'b1;
-      end
+    for (int s = 0; s < StSlots; s++) begin
+      flush_first[s] = flush_hit[s] && (slot_t'(s) == head_q || !flush_hit[slot_t'(s-1)]);
     end
-    st_flush  = |flush_hit_rel;
 
-    flush_rel = slot_cnt_t'(StSlots + 1);
-    for (int i = StSlots - 1; i >= 0; i--) begin
-      if (flush_hit_rel[i]) begin
-        flush_rel = slot_cnt_t'(i);
-      end
+    flush_rel = '0;
+    for (int s = 0; s < StSlots; s++) begin
+      flush_rel |= flush_first[s] ? slot_rel[s] : '0;
     end
   end
+
+  // flush_data (the flush reaches a store with data) is taken from the hits
+  // directly, to keep it off the select
+  assign st_flush   = |flush_hit;
+  assign flush_data = |(flush_hit & data_live);
 
   // ==========================================================================
   // Channel
   // ==========================================================================
 
-  aq_cnt_t               aq_used_q;
   aq_cnt_t               aq_head_q;
+  aq_cnt_t               aq_used_q;
   aq_cnt_t               aq_tail;
   logic                  hdr_take;
   logic                  req_take;
@@ -249,10 +252,9 @@ module ncv_mem_stq
 
   always_ff @(posedge clk_i) begin
     if (hdr_take) begin
-      info_q[slot_at(hdr_n_q)]     <= hdr_info;
-      aq_start_q[slot_at(hdr_n_q)] <= aq_tail;
-      cur_info_q                   <= hdr_info;
-      cur_recip_q                  <= SegRecip[hdr_info.nf];
+      info_q[slot_at(hdr_n_q)] <= hdr_info;
+      cur_info_q               <= hdr_info;
+      cur_recip_q              <= SegRecip[hdr_info.nf];
     end
     if (hdr_take && hdr_i.masked) begin
       mask_q[mask_tail_q[MaskSlotW-1:0]] <= hdr_i.mask;
@@ -321,20 +323,20 @@ module ncv_mem_stq
   // ==========================================================================
 
   data_cnt_t data_head_q;
-  data_cnt_t data_used_q;
-  data_cnt_t data_tail;
+  data_cnt_t data_tail_q;
+  data_cnt_t data_used;
   logic      beat_drop;
   logic      beat_take;
   logic      beat_store;
   slot_t     data_slot;
 
-  assign data_tail = data_head_q + data_used_q;
+  assign data_used = data_tail_q - data_head_q;
   assign beat_drop = flush_hits(flush_i, beat_i.rob_id);
   assign data_slot = (beat_i.beat == '0) ? slot_at(data_n_q) : slot_at(data_n_q - slot_cnt_t'(1));
 
   // A first beat waits for its header, whose vl and mask place the poison
   // of every beat
-  assign beat_ready_o = beat_drop || (data_used_q != data_cnt_t'(StBeats)
+  assign beat_ready_o = beat_drop || (data_used != data_cnt_t'(StBeats)
                                       && (beat_i.beat != '0 || data_n_q < hdr_n_q));
   assign beat_take = beat_valid_i && beat_ready_o;
   assign beat_store = beat_take && !beat_drop;
@@ -448,7 +450,7 @@ module ncv_mem_stq
 
   always_ff @(posedge clk_i) begin
     if (beat_store && beat_i.beat == '0) begin
-      data_base_q[data_slot] <= data_tail;
+      data_base_q[data_slot] <= data_tail_q;
       data_rob_q[data_slot]  <= beat_i.rob_id;
     end
   end
@@ -484,8 +486,8 @@ module ncv_mem_stq
         .rd_en_i  (data_rd_en_i),
         .rd_addr_i(bank_rd_addr),
         .rd_data_o(bank_data[bank]),
-        .wr_en_i  (beat_store && data_tail[0] == 1'(bank)),
-        .wr_addr_i(data_tail[StBeatW-1:1]),
+        .wr_en_i  (beat_store && data_tail_q[0] == 1'(bank)),
+        .wr_addr_i(data_tail_q[StBeatW-1:1]),
         .wr_data_i(beat_code)
     );
   end
@@ -666,15 +668,64 @@ module ncv_mem_stq
   // A flush keeps the entries and beats of the surviving stores. Both are
   // appended in store order, so they end where the oldest flushed store
   // starts. A flush always reaches a store with a header, but not always
-  // one with data. The pointer terms of the new counts are summed ahead of
-  // the slot mux.
-  slot_t     flush_slot;
-  aq_cnt_t   aq_flush_step;
-  data_cnt_t data_flush_step;
+  // one with data.
+  //
+  // The address queue count is kept in a register, because req_ready_o is
+  // taken from it. Each slot holds the count that a flush from its store
+  // would leave, which is the number of entries ahead of the store's first
+  // one, and counts down with the drain. The data buffer keeps its tail
+  // instead, and a flush moves the tail back to the store's first beat.
+  aq_cnt_t   [StSlots-1:0] aq_keep_next;
+  aq_cnt_t                 aq_kept;
+  data_cnt_t               data_kept;
+  mask_ptr_t               mask_kept;
 
-  assign flush_slot      = slot_at(flush_rel);
-  assign aq_flush_step   = aq_cnt_t'(req_take && req_entry) - aq_cnt_t'(aq_rd_en) - aq_head_q;
-  assign data_flush_step = data_cnt_t'(beat_store) - data_freed - data_head_q;
+  always_comb begin
+    aq_kept   = '0;
+    data_kept = '0;
+    mask_kept = '0;
+    for (int s = 0; s < StSlots; s++) begin
+      aq_keep_next[s] = aq_keep_q[s] - aq_cnt_t'(aq_rd_en);
+      aq_kept |= flush_first[s] ? aq_keep_next[s] : '0;
+      data_kept |= flush_first[s] ? data_base_q[s] : '0;
+      mask_kept |= flush_first[s] ? info_q[s].mask_ptr : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    aq_keep_q <= aq_keep_next;
+    if (hdr_take) begin
+      aq_keep_q[slot_at(hdr_n_q)] <= aq_used_q - aq_cnt_t'(aq_rd_en);
+    end
+  end
+
+  // A flush cuts a count back to flush_rel when the count, after its step,
+  // passes the oldest flushed slot. The compare is made on every slot ahead
+  // of the flush and selected with it.
+  logic [StSlots-1:0] stat_live;
+  logic [StSlots-1:0] hdr_at;
+  logic [StSlots-1:0] data_at;
+  logic [StSlots-1:0] stat_at;
+  logic               data_start;
+  logic               hdr_cut;
+  logic               data_cut;
+  logic               stat_cut;
+  logic               flush_mask;
+
+  always_comb begin
+    for (int s = 0; s < StSlots; s++) begin
+      stat_live[s] = slot_rel[s] < stat_n_q;
+      hdr_at[s]    = slot_rel[s] == hdr_n_q;
+      data_at[s]   = slot_rel[s] == data_n_q;
+      stat_at[s]   = slot_rel[s] == stat_n_q;
+    end
+  end
+
+  assign data_start = beat_store && beat_i.beat == '0;
+  assign hdr_cut    = |(flush_first & (hdr_live | (hdr_at & {StSlots{hdr_take}})));
+  assign data_cut   = |(flush_first & (data_live | (data_at & {StSlots{data_start}})));
+  assign stat_cut   = |(flush_first & (stat_live | (stat_at & {StSlots{stat_go}})));
+  assign flush_mask = |(flush_first & hdr_live);
 
   // Mask slots are a ring in store order, freed with the store's slot. A
   // flush returns the tail to the pointer of the oldest flushed header.
@@ -684,17 +735,13 @@ module ncv_mem_stq
       mask_tail_q <= '0;
     end else begin
       mask_head_q <= mask_head_q + mask_ptr_t'(head_free && info_q[head_q].masked);
-      if (st_flush && flush_rel < hdr_n_q) begin
-        mask_tail_q <= info_q[flush_slot].mask_ptr;
+      if (flush_mask) begin
+        mask_tail_q <= mask_kept;
       end else if (hdr_take && hdr_i.masked) begin
         mask_tail_q <= mask_tail_q + mask_ptr_t'(1);
       end
     end
   end
-
-  function automatic slot_cnt_t clip(slot_cnt_t value);
-    return (st_flush && value > flush_rel) ? flush_rel : value;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -708,29 +755,22 @@ module ncv_mem_stq
       aq_head_q   <= '0;
       aq_used_q   <= '0;
       data_head_q <= '0;
-      data_used_q <= '0;
+      data_tail_q <= '0;
     end else begin
-      head_q     <= head_q + slot_t'(head_step);
-      hdr_n_q    <= clip(hdr_n_q + slot_cnt_t'(hdr_take)) - head_step;
-      data_n_q   <= clip(data_n_q + slot_cnt_t'(beat_store && beat_i.beat == '0)) - head_step;
-      stat_n_q   <= clip(stat_n_q + slot_cnt_t'(stat_go)) - head_step;
-      commit_n_q <= commit_n_q + slot_cnt_t'(commit_i.valid && commit_i.is_store) - head_step;
-      drain_n_q  <= drain_n_q + slot_cnt_t'(drain_step) - head_step;
-      free_n_q   <= free_n_q + slot_cnt_t'(data_free) - head_step;
+      head_q <= head_q + slot_t'(head_step);
+      hdr_n_q <= (hdr_cut ? flush_rel : hdr_n_q + slot_cnt_t'(hdr_take)) - head_step;
+      data_n_q <= (data_cut ? flush_rel : data_n_q + slot_cnt_t'(data_start)) - head_step;
+      stat_n_q <= (stat_cut ? flush_rel : stat_n_q + slot_cnt_t'(stat_go)) - head_step;
+      commit_n_q <= commit_n_q + slot_cnt_t'(commit_store) - head_step;
+      drain_n_q <= drain_n_q + slot_cnt_t'(drain_step) - head_step;
+      free_n_q <= free_n_q + slot_cnt_t'(data_free) - head_step;
 
-      aq_head_q  <= aq_head_q + aq_cnt_t'(aq_rd_en);
-      if (st_flush) begin
-        aq_used_q <= aq_start_q[flush_slot] + aq_flush_step;
-      end else begin
-        aq_used_q <= aq_used_q + aq_cnt_t'(req_take && req_entry) - aq_cnt_t'(aq_rd_en);
-      end
+      aq_head_q <= aq_head_q + aq_cnt_t'(aq_rd_en);
+      aq_used_q <= (st_flush ? aq_kept : aq_used_q - aq_cnt_t'(aq_rd_en))
+                   + aq_cnt_t'(req_take && req_entry);
 
       data_head_q <= data_head_q + data_freed;
-      if (st_flush && flush_data) begin
-        data_used_q <= data_base_q[flush_slot] + data_flush_step;
-      end else begin
-        data_used_q <= data_used_q + data_cnt_t'(beat_store) - data_freed;
-      end
+      data_tail_q <= ((st_flush && flush_data) ? data_kept : data_tail_q) + data_cnt_t'(beat_store);
     end
   end
 
@@ -823,8 +863,12 @@ module ncv_mem_stq
   else $error("store slot counters out of order");
 
   a_data_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_used_q <= data_cnt_t'(StBeats))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_used <= data_cnt_t'(StBeats))
   else $error("store data buffer overflow");
+
+  a_aq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aq_used_q <= aq_cnt_t'(AqDepth))
+  else $error("store address queue overflow");
 
   a_data_after_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_n_q <= hdr_n_q)
@@ -858,6 +902,77 @@ module ncv_mem_stq
       beat_store && beat_i.beat == '0 |-> info_q[data_slot].rob_id == beat_i.rob_id)
   else $error("first data beat of a store other than the next header");
 
+  // First entry of each store, written with its header
+  aq_cnt_t [StSlots-1:0] aq_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_take) begin
+      aq_start_q[slot_at(hdr_n_q)] <= aq_tail;
+    end
+  end
+
+  // Flush search by scan
+  // The oldest flushed store is found again by a scan in program order from
+  // the head, and the one-hot select, the values it picks and the cuts of
+  // the counts must agree with it. Two stores reached apart would set two
+  // bits of flush_first.
+  slot_cnt_t commit_bound;
+  slot_cnt_t flush_rel_scan;
+  logic      flush_scan;
+  logic      flush_data_scan;
+  slot_t     flush_slot_scan;
+  logic      hdr_cut_scan;
+  logic      data_cut_scan;
+  logic      stat_cut_scan;
+  logic      mask_cut_scan;
+
+  always_comb begin
+    commit_bound    = commit_n_q + slot_cnt_t'(commit_store);
+    flush_rel_scan  = '0;
+    flush_scan      = 1'b0;
+    flush_data_scan = 1'b0;
+    for (int i = StSlots - 1; i >= 0; i--) begin
+      automatic slot_cnt_t rel = slot_cnt_t'(i);
+      automatic slot_t slot = slot_at(rel);
+      if (rel >= commit_bound && ((rel < hdr_n_q && hdr_hit[slot])
+                                  || (rel < data_n_q && data_hit[slot]))) begin
+        flush_rel_scan = rel;
+        flush_scan     = 1'b1;
+        if (rel < data_n_q) begin
+          flush_data_scan = 1'b1;
+        end
+      end
+    end
+    flush_slot_scan = slot_at(flush_rel_scan);
+    hdr_cut_scan    = flush_scan && hdr_n_q + slot_cnt_t'(hdr_take) > flush_rel_scan;
+    data_cut_scan   = flush_scan && data_n_q + slot_cnt_t'(data_start) > flush_rel_scan;
+    stat_cut_scan   = flush_scan && stat_n_q + slot_cnt_t'(stat_go) > flush_rel_scan;
+    mask_cut_scan   = flush_scan && hdr_n_q > flush_rel_scan;
+  end
+
+  a_flush_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flush_first))
+  else $error("flush select has more than one slot");
+
+  a_flush_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      st_flush == flush_scan && flush_data == flush_data_scan)
+  else $error("flush found where the scan in program order finds none, or the reverse");
+
+  a_flush_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      st_flush |-> flush_first[flush_slot_scan] && flush_rel == flush_rel_scan
+      && aq_kept == aq_start_q[flush_slot_scan] - aq_head_q - aq_cnt_t'(aq_rd_en)
+      && (!flush_data || data_kept == data_base_q[flush_slot_scan]))
+  else $error("flush selects another slot than the scan in program order");
+
+  a_flush_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hdr_cut == hdr_cut_scan && data_cut == data_cut_scan && stat_cut == stat_cut_scan
+      && flush_mask == mask_cut_scan
+      && (!flush_mask || mask_kept == info_q[flush_slot_scan].mask_ptr))
+  else $error("count cut at a flush differs from the scan in program order");
+
   // Entries and beats of the stores in the table
   // The address queue holds, from aq_head_q on, the entries not yet read of
   // the stores from the drain slot to the newest header, and the data buffer
@@ -887,8 +1002,8 @@ module ncv_mem_stq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (free_n_q < data_n_q)
       ? (data_head_q == data_base_q[free_at]
-         && data_tail == data_base_q[data_last] + data_cnt_t'(data_cnt_q[data_last]))
-      : data_used_q == '0)
+         && data_tail_q == data_base_q[data_last] + data_cnt_t'(data_cnt_q[data_last]))
+      : data_used == '0)
   else $error("data buffer ends differ from the free slot and the newest store with data");
 
   // Sums over the slots
@@ -924,18 +1039,17 @@ module ncv_mem_stq
   end
 
   a_aq_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aq_used_q + drain_idx_q == slot_aq_sum)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aq_used_q + drain_idx_q == slot_aq_sum)
   else $error("address queue count differs from the sum over the slots");
 
   a_data_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_used_q == slot_data_sum)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_used == slot_data_sum)
   else $error("data buffer count differs from the sum over the slots");
 
   a_flush_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      st_flush |-> aq_start_q[flush_slot] - aq_head_q + drain_idx_q == slot_aq_kept
-      && (!flush_data || data_base_q[flush_slot] - data_head_q == slot_data_kept))
+      st_flush |-> aq_kept + aq_cnt_t'(aq_rd_en) + drain_idx_q == slot_aq_kept
+      && (!flush_data || data_kept - data_head_q == slot_data_kept))
   else $error("entries or beats kept at a flush differ from the sum over the slots");
 
   for (genvar s = 0; s < StSlots; s++) begin : g_rel_check
@@ -945,6 +1059,11 @@ module ncv_mem_stq
         slot_rel[s]
     ) == slot_t'(s))
     else $error("slot distance to the head out of the ring");
+
+    a_aq_keep :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_rel[s] < hdr_n_q |-> aq_keep_q[s] == aq_start_q[s] - aq_head_q)
+    else $error("address queue count kept for slot %0d differs from its first entry", s);
 
     a_aq_contiguous :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
