@@ -242,7 +242,7 @@ def in_region(kind, region, text, title):
     return bool(re.search(region, code_part(text)))
 
 
-def targeted_candidates(source, skipped):
+def targeted_candidates(source):
     """Returns the shuffled places of every area and the area of each place."""
     area_of = {}
     for area, _, parts in AREAS:
@@ -254,7 +254,7 @@ def targeted_candidates(source, skipped):
             for number in code_lines(lines):
                 place = f"rtl/{file_name}:{number}"
                 text = lines[number - 1]
-                if place in area_of or (f"rtl/{file_name}", text.strip()) in skipped:
+                if place in area_of:
                     continue
                 if in_region(kind, region, text, titles[number]):
                     area_of[place] = area
@@ -340,7 +340,7 @@ def draw_units(source, rows, taken, next_id):
     return new_rows
 
 
-def draw_areas(source, rows, taken, next_id, skipped):
+def draw_areas(source, rows, taken, next_id):
     """The targeted draw, a quota of rows in each area."""
     quota = {area: count for area, count, _ in AREAS}
     per_area = {}
@@ -349,7 +349,7 @@ def draw_areas(source, rows, taken, next_id, skipped):
 
     new_rows = []
     cache = {}
-    places, area_of = targeted_candidates(source, skipped)
+    places, area_of = targeted_candidates(source)
     for place in places:
         area = area_of[place]
         if per_area.get(area, 0) >= quota[area]:
@@ -381,8 +381,6 @@ def main():
     parser.add_argument("--table", default=os.path.join(HERE, "table.tsv"))
     parser.add_argument("--targeted", default=os.path.join(HERE, "targeted.tsv"))
     parser.add_argument("--removed", default=os.path.join(HERE, "removed.tsv"))
-    parser.add_argument("--skip", default=os.path.join(HERE, "skip.tsv"),
-                        help="lines the targeted draw leaves out")
     parser.add_argument("--areas", action="store_true", help="targeted draw into --targeted")
     options = parser.parse_args()
 
@@ -394,9 +392,8 @@ def main():
     next_id = max([int(row[0]) for row in every_row] + [0]) + 1
 
     if options.areas:
-        skipped = {(row[0], row[1]) for row in read_rows(options.skip)}
         path, name, group = options.targeted, "targeted.tsv", "area"
-        new_rows = draw_areas(options.source, area_rows, taken, next_id, skipped)
+        new_rows = draw_areas(options.source, area_rows, taken, next_id)
     else:
         path, name, group = options.table, "table.tsv", "unit"
         new_rows = draw_units(options.source, unit_rows, taken, next_id)
