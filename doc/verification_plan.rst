@@ -517,7 +517,8 @@ make target that runs each one.
      - ``ncv_mem_tb``, ``ncv_mem_rd_ids_tb``, ``ncv_mem_wr_ids_tb``
      - Memory engines against a byte-level reference (load hold, faults,
        watchdog, memory idle, ``flush_ring_wrap``,
-       ``store_flush_accounting``), and the read and write ID pools
+       ``store_flush_accounting``, lost reads that expire under R traffic in
+       ``read_expiry``), and the read and write ID pools
    * - ``unit-perm``
      - ``perm_tb``, ``fadd_tb``
      - Random permutation, mask, slide, reduction and flush runs against

@@ -436,6 +436,13 @@ module ncv_mem_tb;
   int unsigned r_beats_seen;
   bit          drop_next_b;
 
+  // A read burst with a byte in a lost block is held back and answers only
+  // lost_release cycles after its AR, by then long expired
+  bit          lost_block[longint unsigned];
+  burst_t      late_q    [$];
+  int unsigned lost_release;
+  int unsigned lost_reads;
+
   // Writes on the bus whose strobed bytes overlap must share an ID, so that
   // AXI ordering keeps them in order. Each strobed byte counts the writes
   // that hold it until their B response.
@@ -456,8 +463,23 @@ module ncv_mem_tb;
 
   always @(posedge clk) begin
     if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready) begin
-      ar_q.push_back('{addr: longint'(axi_req.ar.addr), beats: int'(axi_req.ar.len) + 1,
-                     id: int'(axi_req.ar.id), due: cycle + latency});
+      automatic burst_t ar = '{addr: longint'(axi_req.ar.addr), beats: int'(axi_req.ar.len) + 1,
+                               id: int'(axi_req.ar.id), due: cycle + latency};
+      automatic bit lost = 1'b0;
+      for (int k = 0; k < int'(ar.beats); k++) begin
+        if (lost_block.exists((ar.addr >> 5) + longint'(k))) lost = 1'b1;
+      end
+
+      // The expiry marks every row of a lost read in error, so the
+      // reference takes all of its blocks as error blocks
+      if (lost) begin
+        for (int k = 0; k < int'(ar.beats); k++) err_block[(ar.addr>>5)+longint'(k)] = 1'b1;
+        ar.due = cycle + lost_release;
+        late_q.push_back(ar);
+        lost_reads++;
+      end else begin
+        ar_q.push_back(ar);
+      end
       ar_seen++;
       if (axi_req.ar.size != 3'd5 || axi_req.ar.burst != AxiBurstIncr || axi_req.ar.addr[4:0] != 0
           || (int'(axi_req.ar.addr[6:5]) + int'(axi_req.ar.len)) > 3) begin
@@ -521,6 +543,9 @@ module ncv_mem_tb;
     end
     if (!rst_n || !axi_rsp.b_valid || b_taken) begin
       axi_rsp.b_valid <= 1'b0;
+    end
+    if (rst_n && r_beat == 0 && late_q.size() != 0 && cycle >= late_q[0].due) begin
+      ar_q.push_front(late_q.pop_front());
     end
     if (rst_n && (!axi_rsp.r_valid || r_taken) && ar_q.size() != 0 && cycle >= ar_q[0].due) begin
       automatic longint unsigned addr = ar_q[0].addr + longint'(32 * r_beat);
@@ -2728,6 +2753,103 @@ module ncv_mem_tb;
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // Read expiry
+  // --------------------------------------------------------------------------
+
+  // R beats taken in the last cycle before RREADY falls. Each reaches the
+  // read IDs through the R entry register in the first cycle of the hold.
+  int unsigned hold_edge_beats;
+  bit          r_took_q;
+
+  always @(posedge clk) begin
+    if (rst_n && r_took_q && !axi_req.r_ready) hold_edge_beats++;
+    r_took_q = rst_n && axi_rsp.r_valid && axi_req.r_ready;
+  end
+
+  // A load with lost reads, and younger loads whose beats stream across the
+  // expiry. Even rounds lose the read of a random element. Odd rounds lose
+  // a one-beat read and the four-beat read behind it, which expire at the
+  // same epoch and are reported in consecutive cycles, the shorter first.
+  // The younger loads start shortly before the second watchdog
+  // epoch after the lost reads, so a beat is often taken just before RREADY
+  // falls for the expiry report. The lost load faults at its lowest element
+  // in a lost read, the younger loads complete, and the late responses free
+  // the quarantined IDs.
+  task automatic test_read_expiry(int rounds);
+    int unsigned epoch_cycles;
+    int unsigned quarantined_before;
+    lost_release    = 800;
+    latency         = 20;
+    hold_edge_beats = 0;
+    lost_reads      = 0;
+    epoch_cycles    = 16 * int'(wdog_limit);
+    wait_idle();
+    quarantined_before = int'(quarantined);
+    for (int round = 0; round < rounds; round++) begin
+      automatic int victim;
+      automatic int young[6];
+      automatic int lost;
+      automatic longint unsigned line;
+      line = 64'h5800_0000 + longint'(round) * 64'h1000;
+      if (round % 2 == 0) begin
+        victim = new_insn(1'b0, $urandom_range(3), 1 << $urandom_range(2),
+                          line + longint'($urandom_range(255)), 1'b0, 0);
+        lost_block[elem_addr(victim, $urandom_range(insns[victim].vl - 1), 0)>>5] = 1'b1;
+      end else begin
+        victim = new_insn(1'b0, $urandom_range(3), 4, line + 96 + longint'($urandom_range(31)), 1'b0,
+                          0);
+        insns[victim].vl = 256 >> insns[victim].eew;
+        lost_block[insns[victim].base>>5]     = 1'b1;
+        lost_block[(insns[victim].base>>5)+1] = 1'b1;
+      end
+      for (int k = 0; k < 6; k++) begin
+        young[k] = new_insn(1'b0, 3, 4, 64'h5c00_0000 + 64'h400 * (longint'(round) * 6 + longint'(k)),
+                            1'b0, 0);
+        insns[young[k]].vl = 32;
+      end
+
+      lost = int'(lost_reads);
+      issue(victim);
+      do @(posedge clk); while (!dut.u_wdog.epoch_o);
+      repeat (epoch_cycles - 64 + $urandom_range(24)) @(posedge clk);
+      foreach (young[k]) issue(young[k]);
+
+      wait_status(victim);
+      check_load(victim);
+      if (!insns[victim].status.exc) fail($sformatf("load %0d did not fault", victim));
+      foreach (young[k]) begin
+        wait_status(young[k]);
+        check_load(young[k]);
+      end
+      lost = int'(lost_reads) - lost;
+      ras_expect[RasRdTimeout] += lost;
+      if (int'(quarantined) != quarantined_before + lost) begin
+        fail($sformatf("%0d IDs quarantined after the expiry, expected %0d", quarantined,
+                       quarantined_before + lost));
+      end
+
+      while (late_q.size() != 0 || ar_q.size() != 0) @(posedge clk);
+      repeat (8) @(posedge clk);
+      ras_expect[RasLateRsp] += lost;
+      if (int'(quarantined) != quarantined_before) begin
+        fail($sformatf("%0d IDs quarantined after the late response, expected %0d", quarantined,
+                       quarantined_before));
+      end
+      wait_idle();
+      insns[victim].used = 1'b0;
+      foreach (young[k]) insns[young[k]].used = 1'b0;
+      lost_block.delete();
+      err_block.delete();
+    end
+    if (lost_reads != rounds + rounds / 2) begin
+      fail($sformatf("%0d reads lost in %0d rounds, expected %0d", lost_reads, rounds,
+                     rounds + rounds / 2));
+    end
+    if (hold_edge_beats == 0) fail("no R beat reached the read IDs in the first cycle of a hold");
+    latency = 40;
+  endtask
+
   initial begin
     automatic int unsigned cycles;
     rst_n        = 1'b0;
@@ -2868,6 +2990,9 @@ module ncv_mem_tb;
     $display("RESULT vluxei64_m8_chain elements=1024 cycles=%0d errors=%0d", cycles, errors);
     test_load_buffer_neighbour();
     $display("RESULT load_buffer_neighbour errors=%0d", errors);
+    test_read_expiry(16);
+    $display("RESULT read_expiry lost_reads=%0d hold_edge_beats=%0d errors=%0d", lost_reads,
+             hold_edge_beats, errors);
 
     for (int c = 0; c < NumRasClasses; c++) begin
       if (ras_count[c] != ras_expect[c]) begin
