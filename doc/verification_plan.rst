@@ -809,19 +809,24 @@ the product size in every top-level test.
 
 The strength of the unit testbenches is measured with deliberate test bugs
 (mutants), each applied to its own copy of the RTL and never to ``rtl/``.
-``dv/mutants/table.tsv`` holds 30 rows drawn over every unit, and
+``dv/mutants/table.tsv`` holds 30 rows drawn over every unit.
 ``dv/mutants/targeted.tsv`` holds 24 rows drawn over the logic added after
 it (scatters, segment forms, fault-only-first trimming, gather coalescing,
 the load hold, the gather read-out, the FP reduction adder and the RAS
-classes). ``make mutants`` runs in CI. A row is killed only when its test
-fails by a check, an assertion or a testbench cycle bound. A build error, a
+classes) and 11 rows written by hand on the logic added after that (the R
+entry register, the RREADY and BREADY holds, the registered read expiry,
+the free load row counter, the load table flush distance, the ROB resolve
+check and the registered store buffer event). ``make mutants`` runs in CI.
+A row is killed only when its test fails by a check, an assertion or a
+testbench cycle bound. A build error, a
 crash or the wall-clock limit is not a kill. At most two surviving rows of
 both tables are waived, each with its reason. The drawing rules, the tests
 of each unit and the per-row results are given in ``dv/mutants/README.rst``.
 
 The following table gives the result of ``make mutants MUTANT_JOBS=2`` on
-commit ``dc89f56`` (row 43 and the unit rows) and ``b3cdfe4`` (the other
-targeted rows).
+commit ``0ef30cb`` (rows 55 to 65), ``dc89f56`` (row 43 and the unit
+rows) and ``b3cdfe4`` (rows 31 to 54 but 43). The two tables have not been
+run whole on commit ``0ef30cb``.
 
 .. list-table:: Mutation results
    :header-rows: 1
@@ -831,9 +836,10 @@ targeted rows).
      - Killed
      - Note
    * - ``targeted.tsv``
-     - 24 of 24
+     - 35 of 35
      - None waived. Rows 43 and 53 are killed by the memory bench's bound
-       on a transfer that is never accepted.
+       on a transfer that is never accepted. Of the unit tests, only the memory
+       bench case ``read_expiry`` kills rows 58, 64 and 65.
    * - ``table.tsv``
      - 28 of the 29 run
      - Row 25 survives and is waived as equivalent by argument, the only
