@@ -85,6 +85,11 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
+# ncv_vrf has 5,587 port bits, which crowd the die edge at 40 %
+ifeq ($(UNIT),ncv_vrf)
+export CORE_UTILIZATION ?= 25
+endif
+
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
