@@ -3,6 +3,8 @@
 // Lane FP and integer conversions, two-stage pipe
 // ============================================================================
 
+// Kept whole through synthesis, like the lane FMA
+(* keep_hierarchy *)
 module ncv_fpu_cvt
   import ncv_pkg::*;
   import ncv_fpu_cvt_pkg::*;

@@ -3,6 +3,8 @@
 // Iterative lane FP divide and square root
 // ============================================================================
 
+// Kept whole through synthesis, like the lane FMA
+(* keep_hierarchy *)
 module ncv_fpu_divsqrt
   import ncv_pkg::*;
 #(

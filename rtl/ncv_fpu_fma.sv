@@ -3,6 +3,8 @@
 // Lane FMA, one FP64 or two FP32 per cycle
 // ============================================================================
 
+// Kept whole through synthesis, so that ABC maps each lane FMA on its own
+(* keep_hierarchy *)
 module ncv_fpu_fma (
     input logic clk_i,
     input logic rst_ni,

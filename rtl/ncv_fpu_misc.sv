@@ -3,6 +3,8 @@
 // Lane compare, sign, class, select and estimate pipe
 // ============================================================================
 
+// Kept whole through synthesis, like the lane FMA
+(* keep_hierarchy *)
 module ncv_fpu_misc
   import ncv_pkg::*;
 (
