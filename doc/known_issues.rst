@@ -86,8 +86,12 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        speculation and FP reduction tests
      - 260
      - All passed
-
-No sweep has been run on the present RTL of the store table.
+   * - 36fa2a5
+     - Seeds 500 to 519 of 34 memory, speculation and FP reduction test
+       configurations, seeds 500 to 579 of ``random_spec`` and
+       ``reset_traffic_stores``
+     - 800
+     - All passed
 
 3 Features not built
 ====================
