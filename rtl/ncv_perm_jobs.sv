@@ -62,6 +62,8 @@ module ncv_perm_jobs
   vl_t             uop_vlmax;
   vl_t             uop_offset;
   logic            uop_up;
+  logic            uop_slide_one;
+  logic            scalar_clamp;
   logic            uop_reduction;
   logic            uop_to_scalar;
   logic            uop_to_vector;
@@ -71,14 +73,17 @@ module ncv_perm_jobs
   logic            uop_loads_mask;
   logic            uop_gather;
   logic            uop_compress;
+  logic            uop_slide;
   beat_idx_t       index_first;
   beat_idx_t       index_last;
   beat_idx_t       body_last;
   beat_idx_t       iota_src_last;
 
   always_comb begin
-    automatic perm_op_e       op = perm_op_e'(uop_i.uop.op);
-    automatic logic     [3:0] log2_vlmax;
+    automatic perm_op_e           op = perm_op_e'(uop_i.uop.op);
+    automatic logic     [    3:0] log2_vlmax;
+    automatic logic     [    3:0] log2_group_bytes;
+    automatic logic     [VlW-1:0] vlmax_bits;
 
     group_regs = emul_nregs(uop_i.uop.lmul);
     uop_reduction = op inside {PermRedsum, PermRedand, PermRedor, PermRedxor, PermRedminu,
@@ -96,6 +101,8 @@ module ncv_perm_jobs
     uop_gather = op inside {PermRgather, PermRgatherei16};
     uop_compress = (op == PermCompress);
     uop_loads_mask = uop_i.uop.masked || uop_mask_logic || uop_compress;
+    uop_slide = !(uop_reduction || uop_to_scalar || uop_to_vector || uop_mask_bits || uop_iota ||
+                  uop_gather || uop_compress);
 
     // VLMAX = VLEN * LMUL / SEW, a power of two
     log2_vlmax = 4'($clog2(Vlen / 8)) - 4'(uop_i.uop.sew);
@@ -106,9 +113,17 @@ module ncv_perm_jobs
     end
     uop_vlmax = vl_t'(1) << log2_vlmax;
 
-    if (op inside {PermSlide1up, PermSlide1down, PermFslide1up, PermFslide1down}) begin
+    // Scalar at or above VLMAX, an OR over its bits from log2(VLMAX) up. Bit i
+    // counts when i + SEW reaches log2(VLEN * LMUL / 8), which avoids a
+    // subtraction. The vlmul code is log2(LMUL) in two's complement.
+    log2_group_bytes = 4'($clog2(Vlen / 8)) + {uop_i.uop.lmul[2], uop_i.uop.lmul};
+    vlmax_bits = VlW'(({(VlW + 3) {1'b1}} << log2_group_bytes) >> uop_i.uop.sew);
+    scalar_clamp = (|uop_i.uop.scalar[Xlen-1:VlW]) || (|(uop_i.uop.scalar[VlW-1:0] & vlmax_bits));
+
+    uop_slide_one = op inside {PermSlide1up, PermSlide1down, PermFslide1up, PermFslide1down};
+    if (uop_slide_one) begin
       uop_offset = vl_t'(1);
-    end else if (uop_i.uop.scalar >= xlen_t'(uop_vlmax)) begin
+    end else if (scalar_clamp) begin
       uop_offset = uop_vlmax;
     end else begin
       uop_offset = vl_t'(uop_i.uop.scalar);
@@ -131,24 +146,86 @@ module ncv_perm_jobs
     iota_src_last = beat_idx_t'((((32'(group_last) + 1) << (5 - 32'(uop_i.uop.sew))) - 1) >> 8);
   end
 
-  // Source window of the first destination beat, in bytes
-  logic signed [CursorW+5:0] first_byte;
-  logic signed [CursorW-1:0] first_cursor;
-  logic        [        4:0] first_shift;
-  logic        [CursorW+5:0] offset_bytes;
+  // --------------------------------------------------------------------------
+  // Source window
+  // --------------------------------------------------------------------------
 
+  localparam int unsigned ByteW = CursorW + 6;
+
+  typedef struct packed {
+    logic signed [CursorW-1:0] cursor;
+    logic [4:0]                shift;
+    logic                      valid;
+    beat_idx_t                 first;
+    beat_idx_t                 last;
+  } window_t;
+
+  // Beats of the group that a window of the given offset reaches. A slide-down
+  // reads from the offset beat to the group end, a slide-up from beat 0 to the
+  // group end less the offset rounded up to a beat. Because the group is a power
+  // of two beats, the clamps against its end reduce to mask tests.
+  function automatic window_t slide_window(logic [ByteW-1:0] offset_bytes, logic up,
+                                           logic [ByteW-1:0] group_mask);
+    window_t             window;
+    logic    [ByteW-2:0] offset_neg;
+    logic                offset_fits;
+
+    // Negation without a carry chain
+    for (int unsigned bit_index = 0; bit_index < ByteW - 1; bit_index++) begin
+      offset_neg[bit_index] = offset_bytes[bit_index] ^
+                              (|(offset_bytes & ByteW'((1 << bit_index) - 1)));
+    end
+
+    offset_fits = ~|(offset_bytes & ~group_mask);
+    if (up) begin
+      window.cursor = offset_neg[ByteW-2:5];
+      window.shift  = offset_neg[4:0];
+      window.valid  = offset_fits || (offset_bytes == group_mask + ByteW'(1));
+      window.first  = '0;
+      if (offset_bytes == '0) begin
+        window.last = group_mask[5+:BeatIdxW];
+      end else begin
+        window.last = offset_neg[5+:BeatIdxW] & group_mask[5+:BeatIdxW];
+      end
+    end else begin
+      window.cursor = offset_bytes[ByteW-2:5];
+      window.shift  = offset_bytes[4:0];
+      window.valid  = offset_fits;
+      window.first  = offset_bytes[5+:BeatIdxW];
+      window.last   = group_mask[5+:BeatIdxW];
+    end
+    return window;
+  endfunction
+
+  window_t window;
+
+  // Each offset candidate gets a window of its own, and the clamp compare
+  // selects among the finished windows to keep it off the window arithmetic.
   always_comb begin
-    offset_bytes = (CursorW + 6)'(uop_offset) << uop_i.uop.sew;
-    first_byte   = uop_up ? -$signed(offset_bytes) : $signed(offset_bytes);
-    first_cursor = CursorW'(first_byte >>> 5);
-    first_shift  = first_byte[4:0];
+    automatic logic [ByteW-1:0] group_mask = {(ByteW - 5)'(2 * group_regs - 1), 5'h1f};
+    automatic window_t one_window;
+    automatic window_t vlmax_window;
+    automatic window_t scalar_window;
+
+    one_window = slide_window(ByteW'(1) << uop_i.uop.sew, uop_up, group_mask);
+    vlmax_window = slide_window(ByteW'(uop_vlmax) << uop_i.uop.sew, uop_up, group_mask);
+    scalar_window =
+        slide_window(ByteW'(uop_i.uop.scalar[VlW-1:0]) << uop_i.uop.sew, uop_up, group_mask);
+
+    if (uop_slide_one) begin
+      window = one_window;
+    end else if (scalar_clamp) begin
+      window = vlmax_window;
+    end else begin
+      window = scalar_window;
+    end
   end
 
   assign group_last_o = group_last;
   assign vlmax_o      = uop_vlmax;
   assign offset_o     = uop_offset;
-  assign cursor_o     = first_cursor;
-  assign shift_o      = first_shift;
+  assign cursor_o     = window.cursor;
+  assign shift_o      = window.shift;
   assign reduction_o  = uop_reduction;
   assign to_scalar_o  = uop_to_scalar;
   assign to_vector_o  = uop_to_vector;
@@ -183,9 +260,6 @@ module ncv_perm_jobs
 
   always_comb begin
     automatic read_job_t main_job = '0;
-    automatic logic signed [CursorW-1:0] lo_beat;
-    automatic logic signed [CursorW-1:0] hi_beat;
-    automatic logic signed [CursorW-1:0] last_in;
 
     src_jobs_d = src_jobs_q;
     old_jobs_d = old_jobs_q;
@@ -203,15 +277,12 @@ module ncv_perm_jobs
       src_jobs_d = '0;
       old_jobs_d = '0;
 
-      // Source beats that the window reaches inside the group
-      last_in = CursorW'(group_last);
-      lo_beat = (first_cursor < 0) ? '0 : first_cursor;
-      hi_beat = first_cursor + CursorW'(group_last) + CursorW'(1);
-      if (hi_beat > last_in) begin
-        hi_beat = last_in;
-      end
-
-      if (uop_reduction || uop_to_scalar) begin
+      // The slide window is decided last, so its case comes first in the chain
+      if (uop_slide) begin
+        if (window.valid) begin
+          main_job = make_job(uop_i.vs2_preg, window.first, window.last);
+        end
+      end else if (uop_reduction || uop_to_scalar) begin
         main_job = make_job(uop_i.vs2_preg, '0, uop_to_scalar ? '0 : group_last);
       end else if (uop_mask_bits) begin
         main_job = make_job(one_reg(uop_i.vs2_preg[0]), '0, beat_idx_t'(BeatsPerReg - 1));
@@ -224,8 +295,6 @@ module ncv_perm_jobs
         if (perm_op_e'(uop_i.uop.op) == PermIota) begin
           main_job = make_job(one_reg(uop_i.vs2_preg[0]), '0, iota_src_last);
         end
-      end else if (!uop_to_vector && (lo_beat <= hi_beat)) begin
-        main_job = make_job(uop_i.vs2_preg, beat_idx_t'(lo_beat), beat_idx_t'(hi_beat));
       end
 
       if (uop_loads_mask) begin
