@@ -1043,10 +1043,11 @@ The load path is built from the following blocks.
 A store takes a slot in the store table at its header and keeps it until its
 last B response. The table has 32 slots and an 8-entry mask side table used
 only by masked stores. The masks (8 of 512 bits) stay in flip-flops because
-two of them are read in every cycle, that of the store taking a data beat and
-that of the store forming a W beat. A full table holds the next store header
-back. The store-data sequencer delivers register beats in program order, and
-the first beat of a store waits until its header is in the table.
+three of them are read in every cycle, those of the two stores a data beat
+can belong to and that of the store forming a W beat. A full table holds the
+next store header back. The store-data sequencer delivers register beats in
+program order, and the first beat of a store waits until its header is in
+the table.
 
 The following table lists the store buffers.
 
@@ -1131,7 +1132,8 @@ belong to the next store header. The oldest flushed store is also found by a
 scan of the slots in program order from the head, and the one-hot select,
 the values it picks and the cut counts must agree with that scan. The count
 held by each slot in the table must equal the distance from the address
-queue head to the first entry of its store.
+queue head to the first entry of its store. Each of the two beat records
+must equal the header fields of its slot whenever that slot holds a header.
 
 A store reports its status once its last request and its last data beat are
 in. Its write limit (vl, or the trapping element) is registered with the
@@ -1141,6 +1143,15 @@ store's record in the next cycle, and a status that leaves in that cycle
 takes the merged value. The lowest such element of the store completes it
 with cause 19 at that element. Only the elements below it reach memory, as for an address
 fault, and an address fault at the same element is reported in its place.
+
+A beat belongs either to the next store without data or to the store whose
+data is arriving. The header fields that place its poison (EEW, vstart, vl,
+mask slot and field size) are held in a register for each of the two, the
+element is found for both, and the beat index selects between the results,
+so the beat does not select a slot. The next store's record is loaded as the
+data count moves and takes a header written for its slot in the same cycle.
+A flush that cuts the data count loads the current record from the store
+ahead of the oldest flushed one with the same one-hot select.
 
 After the host commits the store, the drain reads its address queue entries
 one per cycle. The write engine sends an AW once the write ID pool grants an

@@ -328,59 +328,115 @@ module ncv_mem_stq
   logic      beat_drop;
   logic      beat_take;
   logic      beat_store;
+  logic      beat_first;
+  slot_t     data_next_slot;
+  slot_t     data_cur_slot;
   slot_t     data_slot;
 
   assign data_used = data_tail_q - data_head_q;
   assign beat_drop = flush_hits(flush_i, beat_i.rob_id);
-  assign data_slot = (beat_i.beat == '0) ? slot_at(data_n_q) : slot_at(data_n_q - slot_cnt_t'(1));
+  assign beat_first = beat_i.beat == '0;
+  assign data_next_slot = slot_at(data_n_q);
+  assign data_cur_slot = slot_at(data_n_q - slot_cnt_t'(1));
+  assign data_slot = beat_first ? data_next_slot : data_cur_slot;
 
   // A first beat waits for its header, whose vl and mask place the poison
   // of every beat
   assign beat_ready_o = beat_drop || (data_used != data_cnt_t'(StBeats)
-                                      && (beat_i.beat != '0 || data_n_q < hdr_n_q));
+                                      && (!beat_first || data_n_q < hdr_n_q));
   assign beat_take = beat_valid_i && beat_ready_o;
   assign beat_store = beat_take && !beat_drop;
 
-  // Poisoned data. The lowest active element with a byte in a poisoned word
-  // faults with cause 19, and only the elements below it are written.
+  // --------------------------------------------------------------------------
+  // Beat records
+  // --------------------------------------------------------------------------
+
+  // A beat belongs to the next store without data (data_next_slot) or to
+  // the store whose data is arriving (data_cur_slot). The header fields that
+  // place its poison are held in a register for each, so the beat index
+  // picks one of two results and never selects a slot. The registers move
+  // with data_n_q in the Pointers section.
+  typedef struct packed {
+    eew_e                 eew;
+    vl_t                  vl;
+    elem_idx_t            vstart;
+    logic                 masked;
+    logic [MaskSlotW-1:0] mask_slot;
+    logic [BeatIdxW-1:0]  field_mask;
+  } beat_info_t;
+
+  beat_info_t data_next_info_q;
+  beat_info_t data_cur_info_q;
+
+  // field_mask keeps the beat index of a segment store within its field
   /* verilator lint_off UNUSEDSIGNAL */
-  st_info_t   data_info;
+  function automatic beat_info_t beat_fields(st_info_t info);
+    beat_info_t fields;
+    fields.eew        = info.eew;
+    fields.vl         = info.vl;
+    fields.vstart     = info.vstart;
+    fields.masked     = info.masked;
+    fields.mask_slot  = info.mask_ptr[MaskSlotW-1:0];
+    fields.field_mask = (info.nf != '0) ? BeatIdxW'((1 << info.field_shift) - 1) : '1;
+    return fields;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-  byte_mask_t data_active;
-  byte_mask_t poison_hit;
-  vl_t        poison_elem;
 
-  assign data_info = info_q[data_slot];
+  // --------------------------------------------------------------------------
+  // Poison of a beat
+  // --------------------------------------------------------------------------
 
-  // Beat of a segment store counted from the start of its field
-  logic [BeatIdxW-1:0] field_beat;
+  // The lowest active element with a byte in a poisoned word faults with
+  // cause 19, and only the elements below it are written. It is found for
+  // both stores and the beat index selects at the end. A first beat has
+  // index 0 in its field, so its active bytes depend on registers only.
+  logic       [BeatIdxW-1:0] field_beat;
+  byte_mask_t                next_active;
+  byte_mask_t                cur_active;
+  byte_mask_t                next_hit;
+  byte_mask_t                cur_hit;
+  vl_t                       next_elem;
+  vl_t                       cur_elem;
+  logic                      poison_any;
+  vl_t                       poison_elem;
+
+  assign field_beat = beat_i.beat & data_cur_info_q.field_mask;
 
   always_comb begin
-    field_beat = beat_i.beat;
-    if (data_info.nf != '0) begin
-      field_beat = beat_i.beat & BeatIdxW'((1 << data_info.field_shift) - 1);
-    end
-  end
-
-  always_comb begin
-    data_active = beat_active(
+    next_active = beat_active(
+      '0,
+      data_next_info_q.eew,
+      vl_t'(data_next_info_q.vstart),
+      data_next_info_q.vl,
+      data_next_info_q.masked,
+      mask_q[data_next_info_q.mask_slot]
+    );
+    cur_active = beat_active(
       field_beat,
-      data_info.eew,
-      vl_t'(data_info.vstart),
-      data_info.vl,
-      data_info.masked,
-      mask_q[data_info.mask_ptr[MaskSlotW-1:0]]
+      data_cur_info_q.eew,
+      vl_t'(data_cur_info_q.vstart),
+      data_cur_info_q.vl,
+      data_cur_info_q.masked,
+      mask_q[data_cur_info_q.mask_slot]
     );
     for (int unsigned x = 0; x < BeatBytes; x++) begin
-      poison_hit[x] = data_active[x] && beat_i.poison[x/8];
+      next_hit[x] = next_active[x] && beat_i.poison[x/8];
+      cur_hit[x]  = cur_active[x] && beat_i.poison[x/8];
     end
-    poison_elem = '0;
+    next_elem = '0;
+    cur_elem  = '0;
     for (int x = BeatBytes - 1; x >= 0; x--) begin
-      if (poison_hit[x]) begin
-        poison_elem = byte_elem(field_beat, data_info.eew, x);
+      if (next_hit[x]) begin
+        next_elem = byte_elem('0, data_next_info_q.eew, x);
+      end
+      if (cur_hit[x]) begin
+        cur_elem = byte_elem(field_beat, data_cur_info_q.eew, x);
       end
     end
   end
+
+  assign poison_any  = beat_first ? |next_hit : |cur_hit;
+  assign poison_elem = beat_first ? next_elem : cur_elem;
 
   // Poison stage
   // The lowest poisoned element of a beat is registered first and merged
@@ -404,9 +460,9 @@ module ncv_mem_stq
     end else begin
       poison_beat_q <= '{
           valid: beat_store,
-          first: beat_i.beat == '0,
+          first: beat_first,
           slot: data_slot,
-          hit: |poison_hit,
+          hit: poison_any,
           elem: poison_elem
       };
     end
@@ -439,17 +495,17 @@ module ncv_mem_stq
       data_done_q <= '0;
       data_cnt_q  <= '0;
     end else if (beat_store) begin
-      if (beat_i.beat == '0) begin
+      if (beat_first) begin
         data_cnt_q[data_slot] <= 5'd1;
       end else begin
-        data_cnt_q[data_slot] <= data_cnt_q[data_slot] + 5'd1;
+        data_cnt_q[data_slot] <= data_cnt_q[data_cur_slot] + 5'd1;
       end
       data_done_q[data_slot] <= beat_i.last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_store && beat_i.beat == '0) begin
+    if (beat_store && beat_first) begin
       data_base_q[data_slot] <= data_tail_q;
       data_rob_q[data_slot]  <= beat_i.rob_id;
     end
@@ -721,7 +777,7 @@ module ncv_mem_stq
     end
   end
 
-  assign data_start = beat_store && beat_i.beat == '0;
+  assign data_start = beat_store && beat_first;
   assign hdr_cut    = |(flush_first & (hdr_live | (hdr_at & {StSlots{hdr_take}})));
   assign data_cut   = |(flush_first & (data_live | (data_at & {StSlots{data_start}})));
   assign stat_cut   = |(flush_first & (stat_live | (stat_at & {StSlots{stat_go}})));
@@ -771,6 +827,44 @@ module ncv_mem_stq
 
       data_head_q <= data_head_q + data_freed;
       data_tail_q <= ((st_flush && flush_data) ? data_kept : data_tail_q) + data_cnt_t'(beat_store);
+    end
+  end
+
+  // Beat records
+  // The next store's record follows data_n_q, and a header taken for that
+  // slot in the same cycle is forwarded. A flush that cuts data_n_q cuts
+  // hdr_n_q to the same slot, which leaves the next store without a header
+  // and makes the store ahead of the oldest flushed one current.
+  beat_info_t hdr_beat_info;
+  beat_info_t next_stay;
+  beat_info_t next_step;
+  beat_info_t cur_cut;
+
+  assign hdr_beat_info = beat_fields(hdr_info);
+
+  always_comb begin
+    next_stay = data_next_info_q;
+    if (hdr_take && hdr_n_q == data_n_q) begin
+      next_stay = hdr_beat_info;
+    end
+
+    next_step = beat_fields(info_q[slot_at(data_n_q+slot_cnt_t'(1))]);
+    if (hdr_take && hdr_n_q == data_n_q + slot_cnt_t'(1)) begin
+      next_step = hdr_beat_info;
+    end
+
+    cur_cut = '0;
+    for (int s = 0; s < StSlots; s++) begin
+      cur_cut |= flush_first[s] ? beat_fields(info_q[slot_t'(s-1)]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data_next_info_q <= data_start ? next_step : next_stay;
+    if (data_cut) begin
+      data_cur_info_q <= cur_cut;
+    end else if (data_start) begin
+      data_cur_info_q <= data_next_info_q;
     end
   end
 
@@ -896,6 +990,23 @@ module ncv_mem_stq
   a_flush_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_flush |-> flush_rel < hdr_n_q)
   else $error("flush reached no store header");
+
+  // Beat records against their slots
+  beat_info_t next_slot_fields;
+  beat_info_t cur_slot_fields;
+
+  assign next_slot_fields = beat_fields(info_q[data_next_slot]);
+  assign cur_slot_fields  = beat_fields(info_q[data_cur_slot]);
+
+  a_beat_next_info :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_n_q < hdr_n_q |-> data_next_info_q == next_slot_fields)
+  else $error("record of the next store for data differs from its slot");
+
+  a_beat_cur_info :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_n_q != '0 |-> data_cur_info_q == cur_slot_fields)
+  else $error("record of the store taking data differs from its slot");
 
   a_first_beat_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
