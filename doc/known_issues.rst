@@ -105,27 +105,29 @@ instruction of the V extension that the interface calls legal executes.
 
    * - Feature
      - State
-   * - Full-design synthesis
+   * - Flat full-design synthesis
      - The flat ``make synth`` of ``ncv_top`` was stopped by the operating
-       system at 10.2 GB. The bottom-up run, ``make synth-hier``, synthesizes
-       each unit alone and then links and times the whole netlist
-       (``syn/README.rst`` section 2.1). It has not been run to its end. All
-       eleven units have been synthesized alone (section 6.1), but on
-       different commits, and the netlists of ``ncv_mem``, ``ncv_ialu`` and
-       ``ncv_fpu`` were built from RTL that has changed since, so the linked
-       run refuses them. The paths between
-       units are therefore not timed.
+       system at 10.2 GB. The full design is synthesized bottom up by
+       ``make synth-hier``, whose linked netlist meets at WC and BC
+       (``syn/README.rst`` section 6.4).
+   * - Reset distribution
+     - The synchronized reset of the top level drives about 128,800 reset
+       pins and the gating of the port handshakes. Before placement it has
+       no buffers, so its paths (-15,953.5 ps at WC into ``apb_rsp_o``) and
+       the recovery and removal checks are left out of the synthesis
+       figures. They are timed only in a layout, and the full design is not
+       laid out as one block.
    * - Full-design layout
-     - Only ``ncv_ras`` (on commit 1da7325, before the RAS event classes)
-       and ``ncv_dispatch`` have been laid out (``make pnr UNIT=<unit>``,
-       ``syn/README.rst`` section 6.3). Two layouts of the present
-       ``ncv_ras`` were stopped in detailed routing before they finished. ``ncv_rob`` takes a reduced ROB depth
-       and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts, and these
-       three layouts have not been run. The one-lane ``ncv_ialu`` and
-       ``ncv_fpu`` still hold 82,730 and 81,054 cells. ``ncv_issue``,
-       ``ncv_mem`` and ``ncv_perm`` do not yet take their sizes from
-       ``Cfg``, so they cannot be laid out at reduced size, and ``ncv_agu``,
-       ``ncv_vrf`` and ``ncv_rename`` have not been laid out.
+     - ``ncv_ras`` and ``ncv_dispatch`` are laid out at full size and pass
+       ``make pnr UNIT=<unit>`` (``syn/README.rst`` section 6.3).
+       ``ncv_vrf`` fails global routing, with 1,071 overflowing edges at
+       40 % core utilization and 195 at 25 %, because its 5,587 port bits
+       crowd the die edges. LAYOUT_QUEUE ``ncv_rob`` takes a reduced ROB
+       depth and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts,
+       but the one-lane ``ncv_ialu`` and ``ncv_fpu`` still hold 82,730 and
+       81,054 cells, past what the flow routes in about an hour.
+       ``ncv_issue``, ``ncv_mem`` and ``ncv_perm`` do not yet take their
+       sizes from ``Cfg``, so they cannot be laid out at reduced size.
    * - Gate-level checks
      - Only the ``ncv_ras`` netlist has been simulated (``make gate-ras``).
        Its unit test passes on the netlist from random initial state with
@@ -139,7 +141,7 @@ instruction of the V extension that the interface calls legal executes.
 The following table gives each target of the requirements with its
 measured figure and the make target that measured it. The bandwidth, FMA
 chain, kill, gather and reads-outstanding figures were measured by
-``make test`` on commit 905105e.
+``make test`` on commit 162ae32, whose RTL is the present one.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -178,22 +180,18 @@ chain, kill, gather and reads-outstanding figures were measured by
        right before its gather, reaches 0.474, because each gather waits for
        its index load.
    * - 400 MHz
-     - -160.2 ps
-     - Unit synthesis before placement (``make synth UNIT=<unit>``,
-       ``syn/README.rst`` section 6.1 with the commit of each unit) meets at
-       WC in nine units. ``ncv_mem`` misses by 153.3 ps, from ``flush_i``
-       into the address-queue count of the store table, measured on commit
-       2c4f742, and meets BC. ``ncv_issue`` misses by 160.2 ps from
-       ``vrf_wb_i`` to ``select_rob_id_o``, an output that is unloaded in the
-       whole design, and meets with 109.3 ps on every other end point. No
-       path runs from ``flush_i`` to the address-unit and permutation
-       micro-ops. Only the linked full-design run (``make synth-hier``)
-       signs off the clock, because the unit port budgets are not shares of
-       one cycle. It has not been run to its end, so the paths between
-       units are not timed. An earlier partial link of six units found one
-       path from ``ncv_issue`` into ``ncv_vrf`` missing by 63.2 ps, on
-       netlists of both units that predate their present read request path.
-       The layouts are listed under the full-design layout row above.
+     - 132.3 ps
+     - Meets at WC and BC on the linked full netlist before placement
+       (``make synth-hier`` on commit 3b99bff, ``syn/README.rst`` section
+       6.4), with 132.3 ps of setup slack at WC, from ``ncv_agu`` into the
+       free row count of ``ncv_mem``. The paths of the unbuffered reset are
+       left out (section 3). Two unit runs show negative slack from an
+       input at the full 750 ps input budget, ``ncv_issue`` (-160.2 ps, to
+       an output that the whole design leaves unloaded) and ``ncv_mem``
+       (-29.0 ps, from ``lsu_req_i``, which leaves a register of
+       ``ncv_agu``). Only the linked run signs off the clock. After
+       placement only ``ncv_ras`` and ``ncv_dispatch`` are timed, both
+       meeting.
    * - Mutants
      - 52 of 54 killed
      - ``make mutants`` in ``bash .ci/run`` on commit 905105e, 2,748 s at
@@ -212,9 +210,9 @@ chain, kill, gather and reads-outstanding figures were measured by
        exclusion in ``dv/coverage/exclusions.tsv`` (152 points) carries its
        reason. The instrumented build took 30 minutes and the test runs
        231 s at three jobs, on a loaded machine. ``make coverage`` is kept
-       out of CI as a release check, because ``bash .ci/run`` alone took
-       more than 90 minutes on the same loaded machine (commit 905105e), so
-       CI with coverage would not stay within 90 minutes there.
+       out of CI as a release check. It has not been repeated since the
+       store table and the permutation read jobs changed (commits 162ae32
+       and 0ce8d4c).
 
 5 Weaknesses
 ============
@@ -280,6 +278,14 @@ of them fails a test today.
        end. The netlist was checked only by comparing the cell counts by type
        of the coarse netlist with and without it, not by an equivalence proof
        or a gate-level simulation.
+   * - FP unit netlist
+     - The lane FMA, compare, convert and divide modules of ``ncv_fpu`` are
+       kept whole through synthesis (``syn/README.rst`` section 2), which
+       adds about 10 % cells because nothing is shared across their
+       boundaries. A Yosys equivalence check of the coarse netlist against
+       the flat one proved 55,842 of 64,613 points and was stopped
+       undecided on the rest, and the FP unit netlist has not been
+       simulated.
    * - Issue-queue area
      - The issue unit holds 33,499 flops after synthesis, most of them queue
        payloads of 467 bits (integer and multiply/FP) and 428 bits (permute
