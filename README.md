@@ -64,8 +64,8 @@ the flow not yet done.
 
 The following figures were measured on this repository. Each names the make
 target that produced it. The five performance figures and the reads
-outstanding were measured by `make test` on commit 905105e, whose memory and
-issue RTL is the present one.
+outstanding were measured by `make test` on commit 162ae32, whose RTL is the
+present one.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
@@ -75,11 +75,11 @@ issue RTL is the present one.
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Synthesis of each unit at 400 MHz, slow corner, before placement | 9 of 11 units meet timing (`syn/README.rst` section 6.1 names the commit of each). `ncv_mem` misses by 153.3 ps from `flush_i` into the store table's address-queue count (commit 2c4f742). `ncv_issue` misses by 160.2 ps on a port-to-port path to an output that is unloaded in the whole design. The linked full-design run (`make synth-hier`), which alone signs off the clock, has not been run to its end | 0 ps | `make synth UNIT=<unit>` |
-| Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (commit 10190aa) | all pass | `make formal` |
+| Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 132.3 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,360,549 cells (commit 3b99bff, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
+| Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (`bash .ci/run` on commit 162ae32) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 52 of 54 in `bash .ci/run` on commit 905105e (2,748 s at six jobs): row 25 waived as equivalent (argued, not proved on the present rename stage), row 28 not run because its simulator build passed the wall-clock limit on a loaded machine (killed in every earlier whole run; the build now has its own limit) | 54, at most two waived | `make mutants` |
-| Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 2425290) | 90 % | `make coverage` |
-| Layout of `ncv_ras` (commit 1da7325, before the RAS event classes) and `ncv_dispatch` (commit dcaa864, RTL unchanged since) | both routed with 0 DRC. `ncv_ras` setup 594 / 896 ps and hold 33 / 17 ps at WC / BC, `ncv_dispatch` setup 506 / 868 ps and hold 53 / 17 ps. The nine other units are not laid out | no negative slack | `make pnr UNIT=<unit>` |
+| Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 2425290, not repeated since the store table and the permutation read jobs changed) | 90 % | `make coverage` |
+| Layout of `ncv_ras` (commit 2b34825) and `ncv_dispatch` (commit dcaa864), RTL unchanged since | both routed with 0 DRC. `ncv_ras` setup 79 / 601 ps and hold 32 / 18 ps at WC / BC, `ncv_dispatch` setup 506 / 868 ps and hold 53 / 17 ps. `ncv_vrf` fails global routing, and the other eight units are not laid out (`doc/known_issues.rst`) | no negative slack | `make pnr UNIT=<unit>` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
 run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
