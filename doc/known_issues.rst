@@ -193,14 +193,13 @@ chain, kill, gather and reads-outstanding figures were measured by
        placement only ``ncv_ras`` and ``ncv_dispatch`` are timed, both
        meeting.
    * - Mutants
-     - 52 of 54 killed
-     - ``make mutants`` in ``bash .ci/run`` on commit 905105e, 2,748 s at
-       six jobs on a loaded machine. Every targeted row is killed. Row 25
-       survives and is waived as equivalent by argument. ``eqy`` proved it
-       on the earlier rename stage but fails on 21 of 1,599 partitions of
-       the present one. Row 28 (top-level test) was not run in that run
-       because its simulator build passed the wall-clock limit, which now
-       gives the build 3600 s (``dv/mutants/README.rst`` section 4).
+     - 64 of 65 killed
+     - ``make mutants`` in ``bash .ci/run`` on commit 162ae32, 1,738 s at
+       six jobs. Every row of ``targeted.tsv`` is killed. Row 25 of
+       ``table.tsv`` survives and is waived as equivalent by argument.
+       ``eqy`` fails on 21 of 1,599 partitions of the present rename stage,
+       so the equivalence is not proved (``dv/mutants/README.rst``
+       section 4.2).
    * - Coverage
      - 99.2 % lines, 98.6 % branches
      - Meets 90 % of each (``make coverage`` on commit 2425290, top-level

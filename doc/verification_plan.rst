@@ -185,6 +185,37 @@ does not fail the build. Any other failure, build error, crash or time-out
 fails the build. A single test is run with
 ``python3 dv/run_tests.py --only REGEX --no-build`` after ``make sim``.
 
+``bash .ci/run`` on a clean clone of commit 162ae32, with an empty HOME,
+passed in 43 minutes 28 seconds on an eight-core machine that was also
+running a layout and gate-level simulations. The parts took the times
+below, read from the run's log and the time stamps of its build folders.
+
+.. list-table:: CI run time on commit 162ae32
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Part
+     - Time
+     - Note
+   * - Package check and ``make venv``
+     - under 1 min
+     -
+   * - ``make lint``
+     - under 1 min
+     -
+   * - ``make test``
+     - 11 min
+     - 160 passed, ``reads_outstanding`` failed as listed
+   * - ``make elab``
+     - under 1 min
+     -
+   * - ``make formal FORMAL_JOBS=4``
+     - 2 min
+     - 17 of 17 passed, 95 s of proofs
+   * - ``make mutants MUTANT_JOBS=6``
+     - 29 min
+     - 1,738 s, 64 of 65 killed, row 25 waived
+
 3 Tests
 =======
 
@@ -824,10 +855,8 @@ crash or the wall-clock limit is not a kill. At most two surviving rows of
 both tables are waived, each with its reason. The drawing rules, the tests
 of each unit and the per-row results are given in ``dv/mutants/README.rst``.
 
-The following table gives the result of ``make mutants MUTANT_JOBS=2`` on
-commit ``0ef30cb`` (rows 55 to 65), ``dc89f56`` (row 43 and the unit
-rows) and ``b3cdfe4`` (rows 31 to 54 but 43). The two tables have not been
-run whole on commit ``0ef30cb``.
+The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
+``bash .ci/run`` on commit 162ae32, both tables whole.
 
 .. list-table:: Mutation results
    :header-rows: 1
@@ -842,10 +871,9 @@ run whole on commit ``0ef30cb``.
        on a transfer that is never accepted. Of the unit tests, only the memory
        bench case ``read_expiry`` kills rows 58, 64 and 65.
    * - ``table.tsv``
-     - 28 of the 29 run
+     - 29 of 30
      - Row 25 survives and is waived as equivalent by argument, the only
-       waiver of both tables. Row 28, run by a top-level test, was not run
-       on the present tree.
+       waiver of both tables.
 
 8 Not covered
 =============
