@@ -100,44 +100,216 @@ synth-hier-top: syn-tools
 	  '$(call ORFS,ncv_top,,$(SYN_UNITS))'
 
 # ----------------------------------------------------------------------------
-# Gate-level simulation of ncv_ras
+# Gate-level simulation
 # ----------------------------------------------------------------------------
 
 GATE_BUILD    = $(SYN_BUILD)/gate
-GATE_NETLIST  = $(SYN_WORK)/results/asap7/ncv_ras/base/1_2_yosys.v
+GATE_WORK     = $(GATE_BUILD)/$(UNIT)
+GATE_NETLIST ?= $(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
+GATE_SOURCES ?= $(abspath $(dir $(GATE_NETLIST))../../../../..)/$(UNIT).sources
+GATE_SEEDS   ?= $(or $(GATE_SEEDS_$(UNIT)),1 2)
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
-GATE_SEEDS   ?= 1 2 3 4
-GATE_WIDTH    = $$(($$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(GATE_NETLIST)) + 1))
+GATE_MACROS   = $(addprefix $(SYN_ROOT)/,$(shell cat $(SYN_ROOT)/rtl/ncv_sim_macros.f))
+GATE_PACKAGES = $(addprefix $(SYN_ROOT)/,$(filter %_pkg.sv,$(shell cat $(SYN_ROOT)/rtl/ncv.f)))
+GATE_COMMIT   = $$(git -C $(SYN_ROOT) rev-parse --short HEAD)$$(git -C $(SYN_ROOT) status \
+                --porcelain rtl | grep -q . && echo ' with local RTL changes')
 
-.PHONY: gate-ras
+# The netlist ports are flat vectors. A missing pin or a port of another
+# width is a warning in Verilator, so the build log is searched for them.
+GATE_VFLAGS   = --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+                -Wwarn-PINNOTFOUND -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND \
+                --timescale 1ps/1ps --x-assign unique --x-initial unique
+GATE_PORT_ERR = Pin not found|port connection .* expects
+
+# Unit testbench settings: folder, top module, files, Verilator options, runs
+# separated by ';' ('-' for no argument), the line of a passing run and the
+# control outputs that must be known after reset. A field of a struct port
+# is named as port:type.field.
+GATE_DIR_ncv_ras      := dv/unit/ras
+GATE_TB_ncv_ras       := ncv_ras_tb
+GATE_FILES_ncv_ras    := ncv_ras_tb.sv ncv_ras_test.cpp
+GATE_OPTS_ncv_ras     := --cc --exe -CFLAGS -I$(SYN_ROOT)/sw
+GATE_RUNS_ncv_ras     := -
+GATE_PASS_ncv_ras     := ^PASS$$
+GATE_SEEDS_ncv_ras    := 1 2 3 4
+GATE_CONTROL_ncv_ras  := apb_rsp_o:ncv_apb_rsp_t.pready apb_rsp_o:ncv_apb_rsp_t.pslverr \
+                         irq_o wdog_limit_o
+GATE_XINIT_ncv_ras    := --apb apb_req_i:apb_rsp_o --registers $(SYN_ROOT)/sw/ncv_ras_regs.h
+
+# The wrapper passes Cfg, which the netlist no longer has, so the unit runs
+# at the synthesized configuration and Lanes must stay at its default
+GATE_DIR_ncv_ialu     := dv/unit/ialu
+GATE_TB_ncv_ialu      := ialu_tb
+GATE_FILES_ncv_ialu   := ialu_tb.sv ialu_test.cpp
+GATE_OPTS_ncv_ialu    := --cc --exe -CFLAGS "-O1 -std=c++17"
+GATE_RUNS_ncv_ialu    := 3000;3000 --flush;3000 --poison
+GATE_PASS_ncv_ialu    := ^ialu_test.*: PASS$$
+GATE_CONTROL_ncv_ialu := alu_beat_ready_o mul_beat_ready_o alu_wr_valid_o mul_wr_valid_o \
+                         alu_status_valid_o mul_status_valid_o
+
+GATE_DIR_ncv_perm     := dv/unit/perm
+GATE_TB_ncv_perm      := perm_tb
+GATE_FILES_ncv_perm   := perm_model_pkg.sv perm_tb.sv
+GATE_OPTS_ncv_perm    := --binary --timing -CFLAGS "-O1 -std=c++17"
+GATE_RUNS_ncv_perm    := +ops=mask +seed=1 +count=2000;+ops=gather +seed=2 +count=2000;\
+                         +ops=slide +seed=3 +count=1500;+ops=reduce +seed=4 +count=1500;\
+                         +ops=all +seed=5 +count=3000 +flush=10;\
+                         +ops=gather +seed=7 +count=1500 +flush=30;\
+                         +ops=all +seed=8 +count=1500 +grant=15 +ready=20;\
+                         +ops=all +seed=6 +count=2000 +grant=100 +full_rate;\
+                         +ops=fred +seed=9 +cases=$(SYN_ROOT)/dv/tests/cases;\
+                         +ops=fred +seed=10 +cases=$(SYN_ROOT)/dv/tests/cases +grant=20 +ready=30 +flush=10
+GATE_PASS_ncv_perm    := ^perm_tb .* errors=0$$
+GATE_CONTROL_ncv_perm := uop_ready_o rd_valid_o wr_valid_o status_valid_o
+
+GATE_DIR_ncv_issue    := dv/unit/issue
+GATE_TB_ncv_issue     := tb_issue
+GATE_FILES_ncv_issue  := tb_issue.sv
+GATE_OPTS_ncv_issue   := --binary --timing -CFLAGS -O1
+GATE_RUNS_ncv_issue   := +seed=1 +instrs=3000;+seed=2 +instrs=3000;\
+                         +seed=11 +instrs=3000 +flush_rate=20 +ready_rate=50;\
+                         +seed=12 +instrs=3000 +flush_rate=0 +ready_rate=100 +long_load_rate=0
+GATE_PASS_ncv_issue   := ^tb_issue PASSED$$
+GATE_CONTROL_ncv_issue := queue_ready_o vrf_rd_valid_o alu_beat_valid_o mul_beat_valid_o \
+                          fpu_beat_valid_o perm_valid_o agu_valid_o store_beat_valid_o \
+                          stored0_o stored1_o select_valid_o
+
+# The buffer error tests of the testbench reach into the macros by their RTL
+# path. The copy run on the netlist names them by the flat instance names.
+GATE_DIR_ncv_mem      := dv/unit/mem
+GATE_TB_ncv_mem       := ncv_mem_tb
+GATE_FILES_ncv_mem    := $(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv
+GATE_OPTS_ncv_mem     := --binary --timing
+GATE_RUNS_ncv_mem     := -
+GATE_PASS_ncv_mem     := ^PASS ncv_mem$$
+GATE_CONTROL_ncv_mem  := lsu_req_ready_o lsu_rsp_o store_beat_ready_o rd_valid_o wr_valid_o \
+                         load_status_valid_o store_status_valid_o \
+                         axi_req_o:ncv_axi_req_t.aw_valid axi_req_o:ncv_axi_req_t.w_valid \
+                         axi_req_o:ncv_axi_req_t.b_ready axi_req_o:ncv_axi_req_t.ar_valid \
+                         axi_req_o:ncv_axi_req_t.r_ready ras_event_o:ras_event_t.valid \
+                         quarantined_o mem_idle_o
+
+GATE_MACRO    = gen_bank[\1].u_ram.gen_bank[0].gen_column[\2].gen_32x46.u_macro
+
+GATE_TB_FILES = $(foreach file,$(GATE_FILES_$(UNIT)),$(if $(filter /%,$(file)),$(file),$(SYN_ROOT)/$(GATE_DIR_$(UNIT))/$(file)))
+
+.PHONY: gate gate-sim gate-xinit gate-ras gate-netlist
+
+gate-netlist:
+	@test -n "$(GATE_TB_$(UNIT))" || { echo "gate: no unit testbench for $(UNIT)" >&2; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make synth UNIT=$(UNIT)" >&2; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models below FLOW_HOME" >&2; exit 1; }
+	@test -s $(GATE_SOURCES) || { echo "gate: $(GATE_SOURCES) is missing" >&2; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@$(call SYN_SOURCES,$(UNIT)) | diff - $(GATE_SOURCES) > $(GATE_WORK)/sources.diff || \
+	  { echo "gate: $(UNIT) netlist was synthesized from other RTL" >&2; cat $(GATE_WORK)/sources.diff >&2; exit 1; }
+	@echo "gate: $(UNIT) netlist synthesized from the RTL of $(GATE_COMMIT)"
+
+$(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv: $(SYN_ROOT)/dv/unit/mem/ncv_mem_tb.sv
+	mkdir -p $(@D)
+	sed -E -e 's/`NCV_STQ_COLUMN\(([0-9]), ([0-9])\)/dut.\\u_stq.$(GATE_MACRO) .mem/g' \
+	  -e 's/`NCV_LDB_COLUMN\(([0-9]), ([0-9])\)/dut.\\u_rdeng.$(GATE_MACRO) .mem/g' $< > $@
+	@! grep -n '`NCV_\(STQ\|LDB\)_COLUMN(' $@
 
 # The unit test runs on the netlist from random initial flop values, one run
-# per seed, and Icarus checks that reset clears every unknown value.
-gate-ras:
-	@test -s $(GATE_NETLIST) || { echo "gate-ras: run make synth UNIT=ncv_ras first" >&2; exit 1; }
-	@test -n "$(GATE_CELLS)" || { echo "gate-ras: no ASAP7 cell models below FLOW_HOME" >&2; exit 1; }
-	mkdir -p $(GATE_BUILD)/ras
-	verilator --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -Wno-SPECIFYIGN --timescale 1ps/1ps --x-assign unique --x-initial unique \
-	  -CFLAGS -I$(SYN_ROOT)/sw --top-module ncv_ras_tb --Mdir $(GATE_BUILD)/ras \
-	  -o Vncv_ras_tb $(SYN_ROOT)/rtl/ncv_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) \
-	  $(SYN_ROOT)/dv/unit/ras/ncv_ras_tb.sv $(SYN_ROOT)/dv/unit/ras/ncv_ras_test.cpp \
-	  > $(GATE_BUILD)/ras/build.log 2>&1 || { tail -20 $(GATE_BUILD)/ras/build.log; exit 1; }
-	@for seed in $(GATE_SEEDS); do \
-	  $(GATE_BUILD)/ras/Vncv_ras_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    > $(GATE_BUILD)/ras/seed_$$seed.log 2>&1; \
-	  echo "gate-ras: seed $$seed $$(tail -2 $(GATE_BUILD)/ras/seed_$$seed.log | tr '\n' ' ')"; \
-	  grep -qx PASS $(GATE_BUILD)/ras/seed_$$seed.log || exit 1; \
-	done
-	iverilog -g2005 -o $(GATE_BUILD)/ras/xinit.vvp \
+# per seed, and Icarus checks that reset clears every control output of the
+# netlist started with every flop unknown
+gate: gate-sim gate-xinit
+
+gate-sim: gate-netlist $(filter $(GATE_BUILD)/%,$(GATE_TB_FILES))
+	verilator $(GATE_OPTS_$(UNIT)) $(GATE_VFLAGS) --top-module $(GATE_TB_$(UNIT)) \
+	  --Mdir $(GATE_WORK)/obj -o Vgate $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_CELLS) \
+	  $(GATE_MACROS) $(GATE_TB_FILES) > $(GATE_WORK)/build.log 2>&1 || \
+	  { tail -20 $(GATE_WORK)/build.log; exit 1; }
+	@! grep -E "$(GATE_PORT_ERR)" $(GATE_WORK)/build.log
+	bash $(SYN_ROOT)/syn/gate/gate_run.sh $(GATE_WORK)/obj/Vgate $(GATE_WORK) '$(GATE_PASS_$(UNIT))' \
+	  '$(GATE_SEEDS)' '$(GATE_RUNS_$(UNIT))'
+
+gate-xinit: gate-netlist
+	python3 $(SYN_ROOT)/syn/gate/xinit_tb.py --top $(UNIT) --netlist $(GATE_NETLIST) \
+	  --cells $(GATE_CELLS) --packages $(GATE_PACKAGES) --control $(GATE_CONTROL_$(UNIT)) \
+	  $(GATE_XINIT_$(UNIT)) --workdir $(GATE_WORK)/xinit --out $(GATE_WORK)/xinit/gate_xinit_tb.v
+	iverilog -g2012 -s gate_xinit_tb -o $(GATE_WORK)/xinit/xinit.vvp $(GATE_WORK)/xinit/gate_xinit_tb.v \
+	  $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) > $(GATE_WORK)/xinit/build.log 2>&1 || \
+	  { tail -20 $(GATE_WORK)/xinit/build.log; exit 1; }
+	@! grep -i "expects .* bit\|padding\|pruning" $(GATE_WORK)/xinit/build.log
+	vvp -n $(GATE_WORK)/xinit/xinit.vvp | tee $(GATE_WORK)/xinit/xinit.log
+	@grep -q "^PASS" $(GATE_WORK)/xinit/xinit.log
+
+# The register block also writes and reads back its writable registers
+# from unknown state
+GATE_WIDTH    = $$(($$(sed -n 's/^ *[a-z]*put \[\([0-9]*\):0\] $(1);/\1/p' $(GATE_NETLIST)) + 1))
+
+gate-ras: UNIT = ncv_ras
+gate-ras: gate
+	iverilog -g2005 -o $(GATE_WORK)/xinit/ras.vvp \
 	  -P ncv_ras_xinit_tb.EventW=$(call GATE_WIDTH,event_i) \
 	  -P ncv_ras_xinit_tb.QuarW=$(call GATE_WIDTH,quarantined_i) \
 	  -P ncv_ras_xinit_tb.WdogW=$(call GATE_WIDTH,wdog_limit_o) \
 	  $(SYN_ROOT)/syn/gate/ncv_ras_xinit_tb.v $(GATE_NETLIST) $(GATE_CELLS) \
-	  > $(GATE_BUILD)/ras/xinit_build.log 2>&1 || { tail -20 $(GATE_BUILD)/ras/xinit_build.log; exit 1; }
-	@! grep -i "expects .* bit\|padding\|pruning" $(GATE_BUILD)/ras/xinit_build.log
-	vvp -n $(GATE_BUILD)/ras/xinit.vvp | tee $(GATE_BUILD)/ras/xinit.log
-	@grep -q "^PASS" $(GATE_BUILD)/ras/xinit.log
+	  > $(GATE_WORK)/xinit/ras_build.log 2>&1 || { tail -20 $(GATE_WORK)/xinit/ras_build.log; exit 1; }
+	@! grep -i "expects .* bit\|padding\|pruning" $(GATE_WORK)/xinit/ras_build.log
+	vvp -n $(GATE_WORK)/xinit/ras.vvp | tee $(GATE_WORK)/xinit/ras.log
+	@grep -q "^PASS" $(GATE_WORK)/xinit/ras.log
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of ncv_top
+# ----------------------------------------------------------------------------
+
+GATE_TOP_NETLIST ?= $(SYN_BUILD)/ncv_top_hier.v
+GATE_TOP_SEEDS   ?= 1 2
+GATE_TOP_WORK    ?= $(GATE_BUILD)/ncv_top
+GATE_TOP_KERNEL  := kernel_unit_stride_add
+GATE_TOP_TRACE    = $(BUILD)/spike/$(GATE_TOP_KERNEL)
+GATE_TOP_CONTROL := dispatch_ready_o cmpl_valid_o mmu_req_valid_o \
+                    axi_req_o:ncv_axi_req_t.aw_valid axi_req_o:ncv_axi_req_t.w_valid \
+                    axi_req_o:ncv_axi_req_t.b_ready axi_req_o:ncv_axi_req_t.ar_valid \
+                    axi_req_o:ncv_axi_req_t.r_ready apb_rsp_o:ncv_apb_rsp_t.pready \
+                    apb_rsp_o:ncv_apb_rsp_t.pslverr ras_irq_o mem_idle_o
+GATE_TOP_DESIGN   = $(GATE_PACKAGES) $(GATE_TOP_NETLIST) $(GATE_CELLS)
+GATE_TOP_CPP      = $(abspath $(filter %.cpp,$(HARNESS)) $(MODEL_SRC))
+
+.PHONY: gate-top gate-top-rtl gate-top-sim
+
+# The harness is built as for the RTL suite with NCV_GATE defined, which
+# leaves out the checker bound to the rename and ROB registers
+gate-top-sim: | $(PYTHON)
+	mkdir -p $(GATE_TOP_WORK)
+	verilator $(VFLAGS) -DNCV_GATE -Wno-SPECIFYIGN -Wwarn-PINNOTFOUND -Wwarn-WIDTHTRUNC \
+	  -Wwarn-WIDTHEXPAND --timescale 1ps/1ps --top-module ncv_tb -Mdir $(GATE_TOP_WORK)/obj \
+	  -o Vncv_tb $(GATE_TOP_DESIGN) $(GATE_MACROS) $(SYN_ROOT)/dv/harness/ncv_tb.sv $(GATE_TOP_CPP) \
+	  > $(GATE_TOP_WORK)/build.log 2>&1 || { tail -20 $(GATE_TOP_WORK)/build.log; exit 1; }
+	@! grep -E "$(GATE_PORT_ERR)" $(GATE_TOP_WORK)/build.log
+	$(MAKE) --no-print-directory $(GATE_TOP_TRACE).log
+	bash $(SYN_ROOT)/syn/gate/gate_run.sh $(GATE_TOP_WORK)/obj/Vncv_tb $(GATE_TOP_WORK) '^PASS spike' \
+	  '$(GATE_TOP_SEEDS)' '+test=spike +trace=$(GATE_TOP_TRACE) +seed=1'
+
+# The units of the linked netlist must all come from the RTL of the tree
+gate-top:
+	@test -s $(GATE_TOP_NETLIST) || { echo "gate-top: $(GATE_TOP_NETLIST) is missing, run make synth-hier-top" >&2; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "gate-top: no ASAP7 cell models below FLOW_HOME" >&2; exit 1; }
+	@mkdir -p $(GATE_TOP_WORK)
+	@for unit in $(SYN_UNITS); do \
+	  $(call SYN_SOURCES,$$unit) | diff - $(dir $(GATE_TOP_NETLIST))$$unit.sources > /dev/null || \
+	    { echo "gate-top: $$unit netlist was synthesized from other RTL" >&2; exit 1; }; \
+	done
+	@echo "gate-top: every unit netlist synthesized from the RTL of $(GATE_COMMIT)"
+	$(MAKE) --no-print-directory gate-top-sim
+	python3 $(SYN_ROOT)/syn/gate/xinit_tb.py --top ncv_top --netlist $(GATE_TOP_NETLIST) \
+	  --cells $(GATE_CELLS) --packages $(GATE_PACKAGES) --control $(GATE_TOP_CONTROL) \
+	  --apb apb_req_i:apb_rsp_o --registers $(SYN_ROOT)/sw/ncv_ras_regs.h --reset-cycles 8 \
+	  --workdir $(GATE_TOP_WORK)/xinit --out $(GATE_TOP_WORK)/xinit/gate_xinit_tb.v
+	iverilog -g2012 -s gate_xinit_tb -o $(GATE_TOP_WORK)/xinit/xinit.vvp \
+	  $(GATE_TOP_WORK)/xinit/gate_xinit_tb.v $(GATE_TOP_NETLIST) $(GATE_CELLS) $(GATE_MACROS) \
+	  > $(GATE_TOP_WORK)/xinit/build.log 2>&1 || { tail -20 $(GATE_TOP_WORK)/xinit/build.log; exit 1; }
+	@! grep -i "expects .* bit\|padding\|pruning" $(GATE_TOP_WORK)/xinit/build.log
+	vvp -n $(GATE_TOP_WORK)/xinit/xinit.vvp | tee $(GATE_TOP_WORK)/xinit/xinit.log
+	@grep -q "^PASS" $(GATE_TOP_WORK)/xinit/xinit.log
+
+# The same harness build and test on the RTL, as a check of the target
+gate-top-rtl:
+	$(MAKE) --no-print-directory gate-top-sim GATE_TOP_WORK=$(GATE_BUILD)/ncv_top_rtl \
+	  GATE_TOP_DESIGN="$(addprefix $(SYN_ROOT)/,$(shell cat $(SYN_ROOT)/rtl/ncv.f))"
 
 # ----------------------------------------------------------------------------
 # Layout

@@ -241,6 +241,9 @@ module ncv_tb
   // Register ownership checker
   // --------------------------------------------------------------------------
 
+  // The checker reads rename and ROB registers by name, which a netlist does
+  // not have, so the gate-level build leaves it out
+`ifndef NCV_GATE
   bind ncv_top ncv_reg_owner_check #(
       .Cfg(Cfg)
   ) u_reg_owner_check (
@@ -267,5 +270,6 @@ module ncv_tb
       .commit_i          (commit),
       .flush_i           (flush)
   );
+`endif
 
 endmodule
