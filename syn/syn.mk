@@ -111,12 +111,14 @@ GATE_SEEDS   ?= $(or $(GATE_SEEDS_$(UNIT)),1 2)
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS   = $(addprefix $(SYN_ROOT)/,$(shell cat $(SYN_ROOT)/rtl/ncv_sim_macros.f))
 GATE_PACKAGES = $(addprefix $(SYN_ROOT)/,$(filter %_pkg.sv,$(shell cat $(SYN_ROOT)/rtl/ncv.f)))
-GATE_COMMIT   = $$(git -C $(SYN_ROOT) rev-parse --short HEAD)$$(git -C $(SYN_ROOT) status \
-                --porcelain rtl | grep -q . && echo ' with local RTL changes')
+GATE_COMMIT   = $$(git -C $(SYN_ROOT) log -1 --format=%h -- rtl)$$(git -C $(SYN_ROOT) status \
+                --porcelain rtl | grep -q . && echo ' with local changes')
 
 # The netlist ports are flat vectors. A missing pin or a port of another
 # width is a warning in Verilator, so the build log is searched for them.
-GATE_VFLAGS   = --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+# The model is compiled after Verilator has exited, because Verilator holds
+# several GB for a large netlist while the compiler runs.
+GATE_VFLAGS   = --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
                 -Wwarn-PINNOTFOUND -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND \
                 --timescale 1ps/1ps --x-assign unique --x-initial unique
 GATE_PORT_ERR = Pin not found|port connection .* expects
@@ -150,7 +152,7 @@ GATE_CONTROL_ncv_ialu := alu_beat_ready_o mul_beat_ready_o alu_wr_valid_o mul_wr
 GATE_DIR_ncv_perm     := dv/unit/perm
 GATE_TB_ncv_perm      := perm_tb
 GATE_FILES_ncv_perm   := perm_model_pkg.sv perm_tb.sv
-GATE_OPTS_ncv_perm    := --binary --timing -CFLAGS "-O1 -std=c++17"
+GATE_OPTS_ncv_perm    := --main --exe --timing -CFLAGS "-O1 -std=c++17"
 GATE_RUNS_ncv_perm    := +ops=mask +seed=1 +count=2000;+ops=gather +seed=2 +count=2000;\
                          +ops=slide +seed=3 +count=1500;+ops=reduce +seed=4 +count=1500;\
                          +ops=all +seed=5 +count=3000 +flush=10;\
@@ -165,7 +167,7 @@ GATE_CONTROL_ncv_perm := uop_ready_o rd_valid_o wr_valid_o status_valid_o
 GATE_DIR_ncv_issue    := dv/unit/issue
 GATE_TB_ncv_issue     := tb_issue
 GATE_FILES_ncv_issue  := tb_issue.sv
-GATE_OPTS_ncv_issue   := --binary --timing -CFLAGS -O1
+GATE_OPTS_ncv_issue   := --main --exe --timing -CFLAGS -O1
 GATE_RUNS_ncv_issue   := +seed=1 +instrs=3000;+seed=2 +instrs=3000;\
                          +seed=11 +instrs=3000 +flush_rate=20 +ready_rate=50;\
                          +seed=12 +instrs=3000 +flush_rate=0 +ready_rate=100 +long_load_rate=0
@@ -179,7 +181,7 @@ GATE_CONTROL_ncv_issue := queue_ready_o vrf_rd_valid_o alu_beat_valid_o mul_beat
 GATE_DIR_ncv_mem      := dv/unit/mem
 GATE_TB_ncv_mem       := ncv_mem_tb
 GATE_FILES_ncv_mem    := $(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv
-GATE_OPTS_ncv_mem     := --binary --timing
+GATE_OPTS_ncv_mem     := --main --exe --timing
 GATE_RUNS_ncv_mem     := -
 GATE_PASS_ncv_mem     := ^PASS ncv_mem$$
 GATE_CONTROL_ncv_mem  := lsu_req_ready_o lsu_rsp_o store_beat_ready_o rd_valid_o wr_valid_o \
@@ -203,7 +205,7 @@ gate-netlist:
 	@mkdir -p $(GATE_WORK)
 	@$(call SYN_SOURCES,$(UNIT)) | diff - $(GATE_SOURCES) > $(GATE_WORK)/sources.diff || \
 	  { echo "gate: $(UNIT) netlist was synthesized from other RTL" >&2; cat $(GATE_WORK)/sources.diff >&2; exit 1; }
-	@echo "gate: $(UNIT) netlist synthesized from the RTL of $(GATE_COMMIT)"
+	@echo "gate: $(UNIT) netlist synthesized from the RTL of commit $(GATE_COMMIT)"
 
 $(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv: $(SYN_ROOT)/dv/unit/mem/ncv_mem_tb.sv
 	mkdir -p $(@D)
@@ -222,6 +224,8 @@ gate-sim: gate-netlist $(filter $(GATE_BUILD)/%,$(GATE_TB_FILES))
 	  $(GATE_MACROS) $(GATE_TB_FILES) > $(GATE_WORK)/build.log 2>&1 || \
 	  { tail -20 $(GATE_WORK)/build.log; exit 1; }
 	@! grep -E "$(GATE_PORT_ERR)" $(GATE_WORK)/build.log
+	$(MAKE) --no-print-directory -C $(GATE_WORK)/obj -f V$(GATE_TB_$(UNIT)).mk -j $(JOBS) Vgate \
+	  >> $(GATE_WORK)/build.log 2>&1 || { tail -20 $(GATE_WORK)/build.log; exit 1; }
 	bash $(SYN_ROOT)/syn/gate/gate_run.sh $(GATE_WORK)/obj/Vgate $(GATE_WORK) '$(GATE_PASS_$(UNIT))' \
 	  '$(GATE_SEEDS)' '$(GATE_RUNS_$(UNIT))'
 
@@ -293,7 +297,7 @@ gate-top:
 	  $(call SYN_SOURCES,$$unit) | diff - $(dir $(GATE_TOP_NETLIST))$$unit.sources > /dev/null || \
 	    { echo "gate-top: $$unit netlist was synthesized from other RTL" >&2; exit 1; }; \
 	done
-	@echo "gate-top: every unit netlist synthesized from the RTL of $(GATE_COMMIT)"
+	@echo "gate-top: every unit netlist synthesized from the RTL of commit $(GATE_COMMIT)"
 	$(MAKE) --no-print-directory gate-top-sim
 	python3 $(SYN_ROOT)/syn/gate/xinit_tb.py --top ncv_top --netlist $(GATE_TOP_NETLIST) \
 	  --cells $(GATE_CELLS) --packages $(GATE_PACKAGES) --control $(GATE_TOP_CONTROL) \
