@@ -176,11 +176,13 @@ GATE_CONTROL_ncv_issue := queue_ready_o vrf_rd_valid_o alu_beat_valid_o mul_beat
                           fpu_beat_valid_o perm_valid_o agu_valid_o store_beat_valid_o \
                           stored0_o stored1_o select_valid_o
 
-# The buffer error tests of the testbench reach into the macros by their RTL
-# path. The copy run on the netlist names them by the flat instance names.
+# The testbench reaches into the buffer macros and the watchdog by their RTL
+# paths. The copy run on the netlist uses the flat names of the netlist.
 GATE_DIR_ncv_mem      := dv/unit/mem
 GATE_TB_ncv_mem       := ncv_mem_tb
 GATE_FILES_ncv_mem    := $(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv
+GATE_PREP_ncv_mem     := python3 $(SYN_ROOT)/syn/gate/mem_tb.py $(SYN_ROOT)/dv/unit/mem/ncv_mem_tb.sv \
+                         $(GATE_NETLIST) $(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv
 GATE_OPTS_ncv_mem     := --main --exe --timing
 GATE_RUNS_ncv_mem     := -
 GATE_PASS_ncv_mem     := ^PASS ncv_mem$$
@@ -190,8 +192,6 @@ GATE_CONTROL_ncv_mem  := lsu_req_ready_o lsu_rsp_o store_beat_ready_o rd_valid_o
                          axi_req_o:ncv_axi_req_t.b_ready axi_req_o:ncv_axi_req_t.ar_valid \
                          axi_req_o:ncv_axi_req_t.r_ready ras_event_o:ras_event_t.valid \
                          quarantined_o mem_idle_o
-
-GATE_MACRO    = gen_bank[\1].u_ram.gen_bank[0].gen_column[\2].gen_32x46.u_macro
 
 GATE_TB_FILES = $(foreach file,$(GATE_FILES_$(UNIT)),$(if $(filter /%,$(file)),$(file),$(SYN_ROOT)/$(GATE_DIR_$(UNIT))/$(file)))
 
@@ -207,18 +207,13 @@ gate-netlist:
 	  { echo "gate: $(UNIT) netlist was synthesized from other RTL" >&2; cat $(GATE_WORK)/sources.diff >&2; exit 1; }
 	@echo "gate: $(UNIT) netlist synthesized from the RTL of commit $(GATE_COMMIT)"
 
-$(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv: $(SYN_ROOT)/dv/unit/mem/ncv_mem_tb.sv
-	mkdir -p $(@D)
-	sed -E -e 's/`NCV_STQ_COLUMN\(([0-9]), ([0-9])\)/dut.\\u_stq.$(GATE_MACRO) .mem/g' \
-	  -e 's/`NCV_LDB_COLUMN\(([0-9]), ([0-9])\)/dut.\\u_rdeng.$(GATE_MACRO) .mem/g' $< > $@
-	@! grep -n '`NCV_\(STQ\|LDB\)_COLUMN(' $@
-
 # The unit test runs on the netlist from random initial flop values, one run
 # per seed, and Icarus checks that reset clears every control output of the
 # netlist started with every flop unknown
 gate: gate-sim gate-xinit
 
-gate-sim: gate-netlist $(filter $(GATE_BUILD)/%,$(GATE_TB_FILES))
+gate-sim: gate-netlist
+	$(GATE_PREP_$(UNIT))
 	verilator $(GATE_OPTS_$(UNIT)) $(GATE_VFLAGS) --top-module $(GATE_TB_$(UNIT)) \
 	  --Mdir $(GATE_WORK)/obj -o Vgate $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_CELLS) \
 	  $(GATE_MACROS) $(GATE_TB_FILES) > $(GATE_WORK)/build.log 2>&1 || \
