@@ -109,6 +109,12 @@ GATE_NETLIST ?= $(SYN_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
 GATE_SOURCES ?= $(abspath $(dir $(GATE_NETLIST))../../../../..)/$(UNIT).sources
 GATE_SEEDS   ?= $(or $(GATE_SEEDS_$(UNIT)),1 2)
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+# Verilator takes the flip-flops from syn/gate/asap7_seq.v. Under its timing
+# mode the flow's flip-flop tables gave wrong ncv_perm FP reductions and
+# ncv_issue store beats that the same netlists with these models get right.
+# Icarus keeps the flow's models, whose tables carry the unknown states.
+GATE_VCELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(SYN_ROOT)/syn/gate/asap7_seq.v
 GATE_MACROS   = $(addprefix $(SYN_ROOT)/,$(shell cat $(SYN_ROOT)/rtl/ncv_sim_macros.f))
 GATE_PACKAGES = $(addprefix $(SYN_ROOT)/,$(filter %_pkg.sv,$(shell cat $(SYN_ROOT)/rtl/ncv.f)))
 GATE_COMMIT   = $$(git -C $(SYN_ROOT) log -1 --format=%h -- rtl)$$(git -C $(SYN_ROOT) status \
@@ -168,9 +174,12 @@ GATE_DIR_ncv_issue    := dv/unit/issue
 GATE_TB_ncv_issue     := tb_issue
 GATE_FILES_ncv_issue  := tb_issue.sv
 GATE_OPTS_ncv_issue   := --main --exe --timing -CFLAGS -O1
-GATE_RUNS_ncv_issue   := +seed=1 +instrs=3000;+seed=2 +instrs=3000;\
+GATE_RUNS_ncv_issue   := +seed=1 +instrs=3000;+seed=2 +instrs=3000;+seed=3 +instrs=3000;\
+                         +seed=4 +instrs=3000;+seed=5 +instrs=3000;+seed=6 +instrs=3000;\
                          +seed=11 +instrs=3000 +flush_rate=20 +ready_rate=50;\
-                         +seed=12 +instrs=3000 +flush_rate=0 +ready_rate=100 +long_load_rate=0
+                         +seed=12 +instrs=3000 +flush_rate=0 +ready_rate=100 +long_load_rate=0;\
+                         $(foreach regs,1 2 8,+seed=13 +instrs=400 +stream_regs=$(regs) +flush_rate=0 \
+                         +ready_rate=100 +grant_rate=100 +min_permille=990;)
 GATE_PASS_ncv_issue   := ^tb_issue PASSED$$
 GATE_CONTROL_ncv_issue := queue_ready_o vrf_rd_valid_o alu_beat_valid_o mul_beat_valid_o \
                           fpu_beat_valid_o perm_valid_o agu_valid_o store_beat_valid_o \
@@ -215,7 +224,7 @@ gate: gate-sim gate-xinit
 gate-sim: gate-netlist
 	$(GATE_PREP_$(UNIT))
 	verilator $(GATE_OPTS_$(UNIT)) $(GATE_VFLAGS) --top-module $(GATE_TB_$(UNIT)) \
-	  --Mdir $(GATE_WORK)/obj -o Vgate $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_CELLS) \
+	  --Mdir $(GATE_WORK)/obj -o Vgate $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_VCELLS) \
 	  $(GATE_MACROS) $(GATE_TB_FILES) > $(GATE_WORK)/build.log 2>&1 || \
 	  { tail -20 $(GATE_WORK)/build.log; exit 1; }
 	@! grep -E "$(GATE_PORT_ERR)" $(GATE_WORK)/build.log
@@ -265,7 +274,7 @@ GATE_TOP_CONTROL := dispatch_ready_o cmpl_valid_o mmu_req_valid_o \
                     axi_req_o:ncv_axi_req_t.b_ready axi_req_o:ncv_axi_req_t.ar_valid \
                     axi_req_o:ncv_axi_req_t.r_ready apb_rsp_o:ncv_apb_rsp_t.pready \
                     apb_rsp_o:ncv_apb_rsp_t.pslverr ras_irq_o mem_idle_o
-GATE_TOP_DESIGN   = $(GATE_PACKAGES) $(GATE_TOP_NETLIST) $(GATE_CELLS)
+GATE_TOP_DESIGN   = $(GATE_PACKAGES) $(GATE_TOP_NETLIST) $(GATE_VCELLS)
 GATE_TOP_CPP      = $(abspath $(filter %.cpp,$(HARNESS)) $(MODEL_SRC))
 
 .PHONY: gate-top gate-top-rtl gate-top-sim
