@@ -122,18 +122,28 @@ instruction of the V extension that the interface calls legal executes.
        ``make pnr UNIT=<unit>`` (``syn/README.rst`` section 6.3).
        ``ncv_vrf`` fails global routing, with 1,071 overflowing edges at
        40 % core utilization and 195 at 25 %, because its 5,587 port bits
-       crowd the die edges. LAYOUT_QUEUE ``ncv_rob`` takes a reduced ROB
+       crowd the die edges. The layout of ``ncv_rename`` did not finish its detailed routing in the
+       time it was given, and ``ncv_agu`` and the reduced ``ncv_rob`` have not
+       been laid out. ``ncv_rob`` takes a reduced ROB
        depth and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts,
        but the one-lane ``ncv_ialu`` and ``ncv_fpu`` still hold 82,730 and
        81,054 cells, past what the flow routes in about an hour.
        ``ncv_issue``, ``ncv_mem`` and ``ncv_perm`` do not yet take their
        sizes from ``Cfg``, so they cannot be laid out at reduced size.
    * - Gate-level checks
-     - Only the ``ncv_ras`` netlist has been simulated (``make gate-ras``).
-       Its unit test passes on the netlist from random initial state with
-       four seeds, and Icarus shows that reset clears every register from
-       unknown state (``syn/README.rst`` section 6.5). No other netlist has
-       been simulated, and no run has used cell or wire delays.
+     - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
+       from random initial state and the Icarus reset check from unknown
+       state (``syn/README.rst`` section 6.5). Both pass on ``ncv_ras``,
+       ``ncv_ialu`` and ``ncv_issue`` on their present netlists, and on the
+       ``ncv_perm`` netlist of the RTL before the present read job decode.
+       The ``ncv_mem`` reset check passes on the netlist of the RTL before
+       the present store table, and its unit test has not been built on a
+       netlist, because Verilator had not finished reading it after 37
+       minutes. The other units have no gate-level settings. ``make
+       gate-top`` (one top-level test and the reset check on the linked
+       netlist) has not been run, because each simulator would need well
+       over 10 GB for its 1,360,549 cells. No run has used cell or wire
+       delays.
 
 4 Targets
 =========
@@ -272,11 +282,20 @@ of them fails a test today.
        ring and both buffers wrap.
    * - Integer unit netlist
      - ``ncv_ialu`` is synthesized with the front end's instance caching
-       (``SLANG_ARGS_ncv_ialu`` in ``syn/syn.mk``), so the four lanes of each
-       kind share one module. The option is marked experimental by the front
-       end. The netlist was checked only by comparing the cell counts by type
-       of the coarse netlist with and without it, not by an equivalence proof
-       or a gate-level simulation.
+       (``SLANG_ARGS_ncv_ialu`` in ``syn/syn.mk``), which the front end marks
+       experimental. Its netlist passes the unit test (plain, flush and
+       poison runs, seeds 1 and 2) and the reset check of ``make gate
+       UNIT=ncv_ialu``, but it has not been proved equivalent to the RTL.
+   * - Flip-flop models of the gate-level runs
+     - Under Verilator the flip-flop cells are modelled by
+       ``syn/gate/asap7_seq.v`` instead of the flow's models. With the
+       flow's models the ``ncv_perm`` and ``ncv_issue`` netlists failed their
+       unit tests while the ``ncv_ialu`` netlist passed, and the cause was
+       not found, so it is not known whether the failures were in the
+       simulator or in the netlists. Icarus uses the flow's models.
+   * - Reset check inputs
+     - The reset check holds every input idle, so a flip-flop left out of
+       reset that becomes known within four idle cycles is not caught.
    * - FP unit netlist
      - The lane FMA, compare, convert and divide modules of ``ncv_fpu`` are
        kept whole through synthesis (``syn/README.rst`` section 2), which
