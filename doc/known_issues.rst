@@ -133,9 +133,9 @@ instruction of the V extension that the interface calls legal executes.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
-       state (``syn/README.rst`` section 6.5). Both pass on ``ncv_ras``,
-       ``ncv_ialu`` and ``ncv_issue`` on their present netlists, and on the
-       ``ncv_perm`` netlist of the RTL before the present read job decode.
+       state (``syn/README.rst`` section 6.5). Both pass on the present
+       netlists of ``ncv_ras``, ``ncv_ialu``, ``ncv_issue`` and
+       ``ncv_perm``.
        The ``ncv_mem`` reset check passes on the netlist of the RTL before
        the present store table, and its unit test has not been built on a
        netlist, because Verilator had not finished reading it after 37

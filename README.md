@@ -112,5 +112,5 @@ and branch coverage of the top-level suite, and `make synth` and `make pnr`
 run the implementation flow (`make synth-hier` synthesizes the units one at
 a time and times the linked netlist, and `make gate UNIT=<unit>` runs a
 unit testbench and a reset check from unknown state on a unit netlist).
-These do not run in CI. Gate-level runs pass on the `ncv_ras`, `ncv_ialu`
-and `ncv_issue` netlists (`syn/README.rst` section 6.5).
+These do not run in CI. Gate-level runs pass on the `ncv_ras`, `ncv_ialu`,
+`ncv_issue` and `ncv_perm` netlists (`syn/README.rst` section 6.5).
