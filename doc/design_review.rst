@@ -11,11 +11,16 @@ below was shown with a concrete failing case. The table gives the case, its
 severity, the fix that the design carries and the test or run that covers
 it. A top-level test named here is a row of ``make test``. A unit test is
 named by the make target that runs it, which ``make test`` also runs
-(verification plan, section 3.1). A Murphi model named here is run by
+(verification plan, section 3.1). A proof named here is a file of
+``formal/`` run by ``make formal``. A mutant row is a deliberate test bug of
+``dv/mutants/`` that ``make mutants`` applies to a copy of the RTL, and every
+row named here is killed by the unit test of its table
+(``dv/mutants/README.rst``, section 4). A Murphi model named here is run by
 ``make model``, which is not part of CI. A named top-level test that still
 fails is listed with its reason in the known issues, so the entry covers the
 finding only once that test passes. None of the tests named here is listed
-there. Where no test reaches the failing case itself, the entry says so.
+there. Where no test reaches the failing case itself, the entry says so, and
+section 5 of the known issues lists the gap as a weakness.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -39,7 +44,9 @@ there. Where no test reaches the failing case itself, the entry says so.
      - ``unit-rename`` (tag kills, resolves and kill-all against a model).
        Top-level ``random_spec_s1`` and ``random_spec_s2`` (wrong-path
        instructions and kills) and ``commit_resolve_kill_s1`` and
-       ``commit_resolve_kill_s2``.
+       ``commit_resolve_kill_s2``. ``rename_freelist.sby`` (register
+       ownership across tag kills, resolves and kill-all at a reduced size).
+       Mutant rows 23 (kill-all restore) and 62 (resolve check of the ROB).
    * - R2
      - critical
      - A killed multiply still in its pipe wrote a register that the kill had
@@ -55,7 +62,9 @@ there. Where no test reaches the failing case itself, the entry says so.
        multiply, divide, FP divide or load killed in flight while a load and
        its consumer take its registers) and ``r2_report_last_write`` (no
        completion before the last register write of loads, divides and
-       chained FMAs).
+       chained FMAs). ``rob_order.sby`` (an entry is reported only when its
+       status and, if it writes a register, its last write-back have
+       arrived, at 4 entries). Mutant row 30.
    * - R3
      - critical
      - Mixed LMUL: an LMUL 2 add reading {v8, v9} was selected while the
@@ -76,9 +85,13 @@ there. Where no test reaches the failing case itself, the entry says so.
      - Store data is kept as register beats (at most 16 per store) and a
        512-entry store address queue holds one translated entry per burst,
        strided block or indexed piece.
-     - Not covered as stated. Strided stores run at every EEW and LMUL in
-       ``mem_strided_s1`` and ``mem_matrix_strided_s1``, but no test places
-       512 one-beat writes of a single store.
+     - ``unit-mem`` in part. At its fixed seed the memory bench draws one
+       unmasked byte-strided store with vl = 512, vstart = 2 and a stride of
+       -168 bytes, which places 510 one-beat writes in the address queue and
+       is checked byte by byte. No test is built to reach the case, so a
+       change of the random draw can lose it. Strided stores also run at
+       every EEW and LMUL in ``mem_strided_s1`` and
+       ``mem_matrix_strided_s1``.
    * - R5
      - critical
      - A double-bit error in an index word of a scatter sent clean data to a
@@ -102,7 +115,8 @@ there. Where no test reaches the failing case itself, the entry says so.
        i and old values at and past i.
      - ``unit-mem`` (translation and RRESP faults, each destination beat
        written exactly once). Top-level ``axi_errors``, ``mem_faults`` and
-       ``mem_faults_forms``.
+       ``mem_faults_forms``. Mutant rows 49 and 52 (fault of a read-out
+       beat).
    * - R7
      - major
      - A parked store element let a younger load to the same address issue
@@ -114,7 +128,7 @@ there. Where no test reaches the failing case itself, the entry says so.
      - ``unit-mem`` (a load waits for an older overlapping store).
        ``unit-agu`` (no header before the last translated request of the
        instruction before it). ``store_order.m``. Top-level
-       ``store_load_order_s1``.
+       ``store_load_order_s1``. Mutant rows 43, 53 and 54 (load hold).
    * - R8
      - major
      - A store whose B response was lost held a younger load to the same
@@ -122,9 +136,14 @@ there. Where no test reaches the failing case itself, the entry says so.
      - A write time-out releases the holds that the write placed, and the
        event is logged with its address. Quarantined IDs do not hold memory
        idle low.
-     - ``unit-mem`` (lost B, write time-out, memory idle). Top-level
-       ``watchdog`` loses a read response only, so no top-level test loses a
-       B response.
+     - ``unit-mem``: ``ncv_mem_wr_ids_tb`` (the time-out is logged with the
+       address of the oldest write, which then neither holds nor chains a
+       new write) and the memory bench case ``lost_b`` (the store leaves the
+       table, so its range holds no load, and memory goes idle with the ID
+       quarantined). ``wr_ids.sby`` (a quarantined ID owns no write slot,
+       and idle follows the busy IDs). Top-level ``watchdog`` loses a read
+       response only, so no top-level test loses a B response, and no test
+       sends a load to the block of a lost write.
    * - R9
      - major
      - The load bandwidth loop was budgeted without the rename-to-AR and
@@ -141,7 +160,8 @@ there. Where no test reaches the failing case itself, the entry says so.
      - Stores wake on their address operands and a separate store-data
        sequencer chains on the data.
      - ``unit-issue`` (store-data sequencer). Top-level ``copy_m8`` checks
-       the results of a copy loop, but no test measures its bandwidth.
+       the results of a copy loop, but no test measures its bandwidth, so
+       the bandwidth is not covered.
    * - R11
      - major
      - Consecutive stores sharing a 32-byte block waited for each other's B
@@ -149,8 +169,10 @@ there. Where no test reaches the failing case itself, the entry says so.
      - Overlap is tested on byte strobes and a truly overlapping write is
        sent on the AWID of the write it overlaps.
      - ``unit-mem`` (``ncv_mem_wr_ids_tb`` chains adjacent stores on one
-       AWID). ``store_order.m``. No test measures the bandwidth of stores
-       that share a block.
+       AWID). ``store_order.m``. ``wr_ids.sby`` (a write that overlaps
+       outstanding writes takes their ID). Mutant row 44. No test measures
+       the bandwidth of stores that share a block, so the bandwidth is not
+       covered.
    * - R12
      - minor
      - A scalar move at vl = 0 returned no scalar.
@@ -163,7 +185,8 @@ there. Where no test reaches the failing case itself, the entry says so.
        committed, so it never resumed if a kill removed that instruction.
      - Reporting resumes when the instruction is committed or killed.
      - ``unit-rename`` (the ROB blocks reporting behind a stop entry and
-       resumes on commit or kill).
+       resumes on commit or kill). ``rob_order.sby`` (report order across
+       kills). Mutant row 27.
    * - R14
      - minor
      - A unit reset on the shared interconnect could leave responses
@@ -171,7 +194,9 @@ there. Where no test reaches the failing case itself, the entry says so.
      - A unit reset alone is allowed only when memory idle is high. A
        response whose ID is free is dropped and counted.
      - ``unit-mem`` (``ncv_mem_rd_ids_tb``, responses for free and
-       quarantined IDs). ``axi_ids.m``. Top-level ``reset_traffic``.
+       quarantined IDs). ``axi_ids.m``. ``rd_ids.sby`` and ``wr_ids.sby``
+       (responses for free IDs dropped and reported as unexpected). Top-level
+       ``reset_traffic``.
    * - S1
      - critical
      - A consumer chained on a load took the FMA sequencer and waited for a
@@ -191,7 +216,7 @@ there. Where no test reaches the failing case itself, the entry says so.
      - A write that overlaps outstanding writes on two or more AWIDs is held
        until at most one of them remains, and is sent on that AWID.
      - ``unit-mem`` (``ncv_mem_wr_ids_tb`` replays the counterexample of
-       ``store_order.m``). ``store_order.m``.
+       ``store_order.m``). ``store_order.m``. ``wr_ids.sby``. Mutant row 44.
    * - S3
      - major
      - Memory idle was high while a committed store still sat in the store
@@ -209,7 +234,9 @@ there. Where no test reaches the failing case itself, the entry says so.
        interconnect, so a unit reset keeps quarantined IDs out of the pool.
      - ``unit-mem`` (read and write ID pools keep quarantine across a
        unit-only reset, the counterexample of ``axi_ids.m``).
-       ``axi_ids.m``.
+       ``axi_ids.m``. ``rd_ids.sby`` and ``wr_ids.sby``
+       (``a_quarantine_kept``), and their covers, which reach a unit reset
+       with quarantined IDs. Mutant rows 41 and 45.
 
 2 Deviations from the architecture
 ==================================
