@@ -150,8 +150,8 @@ instruction of the V extension that the interface calls legal executes.
 
 The following table gives each target of the requirements with its
 measured figure and the make target that measured it. The bandwidth, FMA
-chain, kill, gather and reads-outstanding figures were measured by
-``make test`` on commit 162ae32, whose RTL is the present one.
+chain, kill, gather and reads-outstanding figures were measured by their
+rows of ``make test`` on commit 1dc76bc, whose RTL is that of 162ae32.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -320,3 +320,24 @@ of them fails a test today.
        ``doc/microarchitecture.rst`` section 9.6 are checked by the pools'
        own assertions and by unit tests with a response on another ID in
        every cycle, not by a proof.
+   * - Long strided stores
+     - No test is built to place the 512 one-beat writes of a single
+       byte-strided store in the store address queue, the failing case of
+       review finding R4 (``doc/design_review.rst``). ``unit-mem`` reaches
+       510 such writes in one store only through a random draw of its fixed
+       seed. The top-level tests keep every element within 24 KiB of the
+       base, which limits the stride at vl = 512 to 48 bytes.
+   * - Lost write responses
+     - No top-level test loses a B response. The write time-out, its log
+       and the release of the store's range are checked in ``unit-mem``
+       only, and no test sends a load to the block of a write that timed
+       out (review finding R8).
+   * - Mask poison in memory accesses
+     - No top-level test poisons a mask word of a memory access. Only
+       ``unit-agu`` checks that such an element faults with cause 19 (review
+       finding R5).
+   * - Store bandwidth
+     - The bandwidth of a copy loop (review finding R10) and of consecutive
+       stores that share a 32-byte block (R11) is not measured. ``bw_vse64``
+       measures aligned LMUL 8 stores, none of which shares a block with
+       another, with no loads between them.
