@@ -177,12 +177,13 @@ unchanged copy passes the same test.
 2 Running the tests
 ===================
 
-``make test`` builds the model, the simulator and the unit tests, then runs
-``dv/run_tests.py`` over ``dv/tests/tests.tsv``. The runner prints one line per
-test and closes with ``N passed, M failed``. A failing test that is listed in
-the failing-tests table of ``doc/known_issues.rst`` is counted as failed but
-does not fail the build. Any other failure, build error, crash or time-out
-fails the build. A single test is run with
+``make test`` builds the model and runs ``dv/run_tests.py``. The runner
+builds the simulator, runs every row of ``dv/tests/tests.tsv`` and then the
+unit tests of section 3.1, each of which builds its own testbench. It prints
+one line per test and closes with ``N passed, M failed``. A failing test that
+is listed in the failing-tests table of ``doc/known_issues.rst`` is counted
+as failed but does not fail the build. Any other failure, build error,
+crash or time-out fails the build. A single test is run with
 ``python3 dv/run_tests.py --only REGEX --no-build`` after ``make sim``.
 
 ``bash .ci/run`` on a clean clone of commit 162ae32, with an empty HOME,
@@ -502,7 +503,7 @@ instead of a trap.
 3.1 Unit testbenches
 --------------------
 
-``make test`` also runs the unit testbench of every unit before the
+``make test`` also runs the unit testbench of every unit after the
 top-level rows. Each testbench drives the unit's own ports and compares with
 a model or reference of its own. The following table lists them with the
 make target that runs each one.
@@ -731,10 +732,9 @@ of the code that the SECDED unit test also uses.
 The targets are measured against the fixed memory mode (40 cycles from AR or AW
 handshake to the first R beat or B, no backpressure), with the host committing
 in the completion cycle. Each figure is printed by its row of ``make test``,
-and the results below were measured by ``make test`` on commit 905105e. Of
-the present RTL, only the integer and FP units differ from that commit. The
-following table gives the definition of each figure, its target and that
-result.
+and the results below were measured by those rows on commit 1dc76bc, whose
+RTL is that of 162ae32. The following table gives the definition of each
+figure, its target and that result.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -793,7 +793,7 @@ the wrappers, their invariants, their limits and the time of each proof.
 Every proof must be decided. A failed, bounded or undecided proof, an error
 or a run past the time limit fails the target. The following table lists the
 proof files. Every one of their 17 proofs passed in ``make formal`` on commit
-10190aa.
+10190aa, and again in the CI run of section 2 on commit 162ae32.
 
 .. list-table:: Proof files
    :header-rows: 1
@@ -895,8 +895,9 @@ The following are not covered by any passing top-level test.
   release of the load hold are checked only in ``unit-mem``.
 * No top-level test poisons a mask word of a memory access. ``unit-agu``
   checks that such an element faults with cause 19.
-* No test places 512 one-beat writes of a single strided store in the store
-  address queue.
+* No test is built to place 512 one-beat writes of a single strided store
+  in the store address queue. ``unit-mem`` reaches 510 in one store through
+  a random draw of its fixed seed.
 * The bandwidth of a copy loop and of consecutive stores that share a
   32-byte block is not measured.
 * ``kernel_scatter_segment`` is checked against the model only and is not
