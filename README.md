@@ -64,8 +64,8 @@ the flow not yet done.
 
 The following figures were measured on this repository. Each names the make
 target that produced it. The five performance figures and the reads
-outstanding were measured by `make test` on commit 162ae32, whose RTL is the
-present one.
+outstanding were measured by their rows of `make test` on commit 1dc76bc,
+whose RTL is that of 162ae32.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
@@ -74,7 +74,7 @@ present one.
 | Dependent vfmacc.vv chain at LMUL 8 | 97.6 % of four FP64 FMAs per cycle | 90 % | `make test` (`fma_chain`) |
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
-| Reads outstanding | 48 from one gather or from page-crossing vle64.v loads, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
+| Reads outstanding | 48 from one gather or from vle64.v loads that each cross a 128-byte boundary, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
 | Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 132.3 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,360,549 cells (commit 3b99bff, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (`bash .ci/run` on commit 162ae32) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit 162ae32 (1,738 s at six jobs): row 25 waived as equivalent (argued, not proved on the present rename stage) | 65, at most two waived | `make mutants` |
@@ -89,7 +89,7 @@ run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
 | Path | Content |
 |---|---|
 | `rtl/` | RTL, one module per file. `rtl/ncv.f` lists the shipped build, `rtl/ncv_sim_macros.f` the simulation models of the SRAM macros. |
-| `dv/` | Verilator harness, reference model, unit testbenches, test inputs (`dv/tests/cases/`) |
+| `dv/` | Verilator harness, reference model, unit testbenches, test list and inputs (`dv/tests/`), mutation tables, coverage scripts, lint waivers |
 | `doc/` | Interface and microarchitecture specifications, RAS registers, verification plan, design review, known issues |
 | `model/` | Murphi models of the AXI ID pools and the store ordering |
 | `formal/` | SymbiYosys proofs |
