@@ -613,8 +613,10 @@ RAS block and raises the interrupt if enabled.
 Every outstanding ID is aged by the watchdog. Its limit is an APB register.
 An expired read faults its element as a load access fault if the instruction
 is still live. An expired write is logged with its address, and the loads it
-held are released. Either way the ID is quarantined and a late response only
-frees it. A response whose ID is free is dropped and counted as unexpected.
+held are released. Either way the ID is quarantined, and only its late
+responses free it. A read ID returns to the pool with its RLAST beat, and a
+write ID with the last of the B responses it still owes. A response whose ID
+is free is dropped and counted as unexpected.
 A response for an ID that is draining after a kill is dropped and frees the
 ID.
 
@@ -704,7 +706,8 @@ resource in one cycle.
    * - Response for a draining ID
      - Dropped, the ID becomes free.
    * - Response for a quarantined ID
-     - Dropped and counted as late, the ID becomes free.
+     - Dropped and counted as late. The ID becomes free with its last owed
+       response (section 8.3).
    * - TLB flush with a miss outstanding
      - The response completes the parked element but is not entered.
    * - Completion of an instruction in the cycle of a kill that discards it
