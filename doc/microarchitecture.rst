@@ -1278,10 +1278,11 @@ step with the registered R beats, so a beat taken from the bus in the cycle
 its ID expires still frees the ID. An expired read marks its remaining rows filled
 in error, so the read-out faults its lowest active element. An expired write
 is logged with its address, and its holds on younger loads are released.
-Either way the ID is quarantined until a late response frees it. A response
-for a free ID is dropped and counted as unexpected. A kill sets the busy read
-IDs of killed loads draining, and they return to the pool when their last
-beat arrives.
+Either way the ID is quarantined until its late responses free it, a read ID
+with its RLAST beat and a write ID with the last B response it owes for its
+outstanding writes. A response for a free ID is dropped and counted as
+unexpected. A kill sets the busy read IDs of killed loads draining, and they
+return to the pool when their last beat arrives.
 
 Each pool reports one expiry per cycle, lowest ID first. The read pool picks
 among busy IDs before the kill compare, and a picked ID whose load is killed
@@ -1368,7 +1369,7 @@ of being selected from the registered row states (section 9.2). No further
 stage may be added on this path.
 
 The following table gives the stream figures of the memory engines alone,
-measured by ``make unit-mem`` on commit 2b34825. The whole-unit figures are
+measured by ``make unit-mem`` on commit 1dc76bc. The whole-unit figures are
 the targets of the verification plan, section 5.
 
 .. list-table:: Load stream figures
