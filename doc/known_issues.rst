@@ -212,16 +212,14 @@ chain, kill, gather and reads-outstanding figures were measured by
        section 4.2).
    * - Coverage
      - 99.2 % lines, 98.6 % branches
-     - Meets 90 % of each (``make coverage`` on commit 2425290, top-level
-       suite only, failing tests not merged). 142 of the 143 simulator tests
+     - Meets 90 % of each (``make coverage`` on commit 1dc76bc, top-level
+       suite only, failing tests not merged). 143 of the 144 simulator tests
        passed and were merged (``reads_outstanding`` is the one not merged),
        and every cover point of the verification plan was hit. Every
-       exclusion in ``dv/coverage/exclusions.tsv`` (152 points) carries its
-       reason. The instrumented build took 30 minutes and the test runs
-       231 s at three jobs, on a loaded machine. ``make coverage`` is kept
-       out of CI as a release check. It has not been repeated since the
-       store table and the permutation read jobs changed (commits 162ae32
-       and 0ce8d4c).
+       exclusion in ``dv/coverage/exclusions.tsv`` (161 points) carries its
+       reason. With ``JOBS=2 COV_JOBS=2`` on a shared machine the
+       instrumented build took 550 s and the test runs 314 s.
+       ``make coverage`` is kept out of CI as a release check.
 
 5 Weaknesses
 ============

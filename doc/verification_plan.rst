@@ -783,6 +783,72 @@ The VRF write of a loaded word is taken as the edge before the first cycle in
 which the word appears in a macro. Every 8-byte word of the stream is random,
 so its first appearance identifies it.
 
+Line and branch coverage of the top-level suite has a target of 90 % of
+each. The following table gives the figures per unit (the files
+``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 1dc76bc, with
+the 143 passing simulator tests merged and ``reads_outstanding`` left out.
+The exclusions, and the uncovered points known to be out of reach of the
+top-level tests, are given in ``dv/coverage/README.rst`` section 3.
+
+.. list-table:: Coverage
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``ncv_agu``
+     - 100.0 % (119/119)
+     - 100.0 % (202/202)
+   * - ``ncv_dispatch``
+     - 100.0 % (283/283)
+     - 94.9 % (74/78)
+   * - ``ncv_fifo``
+     - 100.0 % (6/6)
+     - 100.0 % (8/8)
+   * - ``ncv_fpu``
+     - 99.7 % (296/297)
+     - 100.0 % (354/354)
+   * - ``ncv_ialu``
+     - 97.8 % (273/279)
+     - 97.6 % (207/212)
+   * - ``ncv_issue``
+     - 94.8 % (73/77)
+     - 97.6 % (121/124)
+   * - ``ncv_mem``
+     - 99.4 % (318/320)
+     - 97.7 % (563/576)
+   * - ``ncv_perm``
+     - 99.7 % (345/346)
+     - 98.8 % (320/324)
+   * - ``ncv_ram``
+     - 100.0 % (1/1)
+     - 100.0 % (2/2)
+   * - ``ncv_ras``
+     - 100.0 % (33/33)
+     - 100.0 % (32/32)
+   * - ``ncv_rename``
+     - 100.0 % (37/37)
+     - 100.0 % (50/50)
+   * - ``ncv_rob``
+     - 100.0 % (19/19)
+     - 100.0 % (32/32)
+   * - ``ncv_rst``
+     - 100.0 % (1/1)
+     - 100.0 % (2/2)
+   * - ``ncv_secded``
+     - 100.0 % (3/3)
+     - 100.0 % (2/2)
+   * - ``ncv_top``
+     - 100.0 % (1/1)
+     - no point
+   * - ``ncv_vrf``
+     - 100.0 % (34/34)
+     - 100.0 % (50/50)
+   * - Total
+     - 99.2 % (1842/1856)
+     - 98.6 % (2019/2048)
+
 6 Formal proofs
 ===============
 

@@ -78,7 +78,7 @@ present one.
 | Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 132.3 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,360,549 cells (commit 3b99bff, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (`bash .ci/run` on commit 162ae32) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit 162ae32 (1,738 s at six jobs): row 25 waived as equivalent (argued, not proved on the present rename stage) | 65, at most two waived | `make mutants` |
-| Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 2425290, not repeated since the store table and the permutation read jobs changed) | 90 % | `make coverage` |
+| Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 1dc76bc, per unit in `doc/verification_plan.rst` section 5) | 90 % | `make coverage` |
 | Layout of `ncv_ras` (commit 2b34825) and `ncv_dispatch` (commit dcaa864), RTL unchanged since | both routed with 0 DRC. `ncv_ras` setup 79 / 601 ps and hold 32 / 18 ps at WC / BC, `ncv_dispatch` setup 506 / 868 ps and hold 53 / 17 ps. `ncv_vrf` fails global routing, and the other eight units are not laid out (`doc/known_issues.rst`) | no negative slack | `make pnr UNIT=<unit>` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
