@@ -217,8 +217,9 @@ chain, kill, gather and reads-outstanding figures were measured by
        passed and were merged (``reads_outstanding`` is the one not merged),
        and every cover point of the verification plan was hit. Every
        exclusion in ``dv/coverage/exclusions.tsv`` (161 points) carries its
-       reason. With ``JOBS=2 COV_JOBS=2`` on a shared machine the
-       instrumented build took 550 s and the test runs 314 s.
+       reason. Two runs with ``JOBS=2 COV_JOBS=2`` on a shared machine
+       took 511 s and 550 s for the instrumented build and 242 s and 314 s
+       for the test runs, and held at most 3.3 GB (sampled every 10 s).
        ``make coverage`` is kept out of CI as a release check.
 
 5 Weaknesses
