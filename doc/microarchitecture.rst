@@ -352,6 +352,16 @@ arrays and the reason each is kept in flops.
 A payload kept in a macro would add a cycle to every hand-off, because a
 macro returns its read data in the cycle after the address.
 
+The sizes above are those of ``NcvCfg``. Three of them are taken from the
+unit's ``Cfg`` parameter and can be reduced for the layout, down to two each:
+the queue depth (``queue_entries``), the source stream depth of the ALU and
+MUL sequencers and the store-data beat buffer (``stream_beats``, the FPU
+streams keep two beats more) and the sequencer slots (``sequencer_slots``).
+The other sizes are fixed by the shared types. With two-beat streams the
+sources of one element group no longer run apart on their shared bank, so a
+sequencer forms about one group in two cycles. The reduced unit serves the
+layout (``syn/README.rst``).
+
 5 Register file
 ===============
 

@@ -45,7 +45,9 @@ module ncv_rob_formal
       store_addr_entries: NcvCfg.store_addr_entries,
       paddr_width: NcvCfg.paddr_width,
       vaddr_width: NcvCfg.vaddr_width,
-      axi_data_width: NcvCfg.axi_data_width
+      axi_data_width: NcvCfg.axi_data_width,
+      stream_beats: NcvCfg.stream_beats,
+      sequencer_slots: NcvCfg.sequencer_slots
   };
 
   logic      alloc_ready;

@@ -67,9 +67,15 @@ module ncv_issue
   // Configuration check
   // --------------------------------------------------------------------------
 
+  // Queue depth, stream buffer depth and sequencer slots follow Cfg. The
+  // other sizes are those of the shared types.
   if (Cfg.vlen != Vlen || Cfg.lanes != NumLanes || Cfg.phys_regs != NumPhysRegs ||
-      Cfg.issue_queues != NumQueues || Cfg.queue_entries != QueueEntries) begin : g_cfg_check
+      Cfg.issue_queues != NumQueues) begin : g_cfg_check
     $error("ncv_issue: Cfg does not match the ncv_pkg widths");
+  end
+
+  if (Cfg.queue_entries < 2 || Cfg.stream_beats < 2 || Cfg.sequencer_slots < 2) begin : g_size_check
+    $error("ncv_issue: queue entries, stream beats and sequencer slots must be at least two");
   end
 
   localparam int unsigned PipeAlu = 0;
@@ -77,7 +83,9 @@ module ncv_issue
   localparam int unsigned PipeFpu = 2;
   localparam int unsigned NumPipes = 3;
 
-  localparam int unsigned IdxW = $clog2(QueueEntries);
+  localparam int unsigned Entries = Cfg.queue_entries;
+  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned StreamBeats = Cfg.stream_beats;
 
   // --------------------------------------------------------------------------
   // Scoreboard
@@ -138,14 +146,14 @@ module ncv_issue
   // Queues
   // --------------------------------------------------------------------------
 
-  logic       [NumQueues-1:0][             1:0] pipe_avail;
-  logic       [NumQueues-1:0]                   cand_valid;
-  queue_key_t [NumQueues-1:0]                   cand_key;
-  logic       [NumQueues-1:0][QueueEntries-1:0] read;
-  logic       [NumQueues-1:0][        IdxW-1:0] free_idx;
-  logic       [NumQueues-1:0]                   take;
-  logic       [ NumPipes-1:0]                   seq_ready;
-  logic                                         store_ready;
+  logic       [NumQueues-1:0][        1:0] pipe_avail;
+  logic       [NumQueues-1:0]              cand_valid;
+  queue_key_t [NumQueues-1:0]              cand_key;
+  logic       [NumQueues-1:0][Entries-1:0] read;
+  logic       [NumQueues-1:0][   IdxW-1:0] free_idx;
+  logic       [NumQueues-1:0]              take;
+  logic       [ NumPipes-1:0]              seq_ready;
+  logic                                    store_ready;
 
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_queue
     localparam bit Streamed = queue == QueueInt || queue == QueueMulFp;
@@ -157,7 +165,7 @@ module ncv_issue
     // chaining until its sources are stored, one cycle longer than the
     // broadcast would allow, so that its hold rule reads registers only.
     ncv_issue_queue #(
-        .Entries    (QueueEntries),
+        .Entries    (Entries),
         .InOrder    (queue == QueueLdSt),
         .FirstBeats (Streamed),
         .HoldChained(Streamed),
@@ -207,7 +215,7 @@ module ncv_issue
   queue_entry_t mulfp_entry;
 
   ncv_issue_payload #(
-      .Entries(QueueEntries),
+      .Entries(Entries),
       .data_t (queue_entry_t)
   ) u_int_payload (
       .clk_i    (clk_i),
@@ -220,7 +228,7 @@ module ncv_issue
   );
 
   ncv_issue_payload #(
-      .Entries(QueueEntries),
+      .Entries(Entries),
       .data_t (queue_entry_t)
   ) u_mulfp_payload (
       .clk_i    (clk_i),
@@ -236,7 +244,7 @@ module ncv_issue
   // take it. The address unit payload is read through the registered head of
   // its in-order queue, so its micro-op starts at flops.
   ncv_issue_payload #(
-      .Entries(QueueEntries),
+      .Entries(Entries),
       .data_t (ruop_t)
   ) u_perm_payload (
       .clk_i    (clk_i),
@@ -249,7 +257,7 @@ module ncv_issue
   );
 
   ncv_issue_payload #(
-      .Entries(QueueEntries),
+      .Entries(Entries),
       .data_t (ruop_t)
   ) u_ldst_payload (
       .clk_i    (clk_i),
@@ -295,14 +303,16 @@ module ncv_issue
   assign seq_beat_ready[PipeMul] = mul_beat_ready_i;
   assign seq_beat_ready[PipeFpu] = fpu_beat_ready_i;
 
-  // The sources of an element group share a bank. The FPU streams hold six
-  // beats so that each can lead the next by the beat that puts it on its
-  // own bank, which four beats and two reads in flight do not allow.
+  // The sources of an element group share a bank. The FPU streams hold two
+  // beats more than the others so that each can lead the next by the beat
+  // that puts it on its own bank, which four beats and two reads in flight
+  // do not allow.
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_seq
     localparam int unsigned Port = pipe * PortsPerPipe;
-    localparam int unsigned Depth = (pipe == PipeFpu) ? 6 : 4;
+    localparam int unsigned Depth = (pipe == PipeFpu) ? StreamBeats + 2 : StreamBeats;
 
     ncv_issue_seq #(
+        .Slots      (Cfg.sequencer_slots),
         .StreamDepth(Depth)
     ) u_seq (
         .clk_i         (clk_i),
@@ -336,7 +346,9 @@ module ncv_issue
   // Store data
   // --------------------------------------------------------------------------
 
-  ncv_issue_store_seq u_store_seq (
+  ncv_issue_store_seq #(
+      .BeatDepth(StreamBeats)
+  ) u_store_seq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_i        (take[QueueLdSt] && cand_key[QueueLdSt].pipe),

@@ -17,7 +17,6 @@ package ncv_issue_pkg;
   localparam int unsigned StreamVd = 2;
   localparam int unsigned StreamMask = 3;
   localparam int unsigned PortsPerPipe = 3;
-  localparam int unsigned NumSeqSlots = 3;
 
   localparam int unsigned CountW = $clog2(MaxGroupBeats) + 1;
   localparam int unsigned ShiftW = 3;

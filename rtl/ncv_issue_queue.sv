@@ -1,6 +1,6 @@
 // ============================================================================
 // ncv_issue_queue.sv
-// Eight-entry issue queue with age-matrix select
+// Issue queue with age-matrix select
 // ============================================================================
 
 module ncv_issue_queue

@@ -7,7 +7,8 @@ module ncv_issue_seq
   import ncv_pkg::*;
   import ncv_issue_pkg::*;
 #(
-    parameter int unsigned StreamDepth = 4,
+    parameter int unsigned Slots       = NcvCfg.sequencer_slots,
+    parameter int unsigned StreamDepth = NcvCfg.stream_beats,
     parameter int unsigned MaskDepth   = 2
 ) (
     input logic clk_i,
@@ -36,7 +37,7 @@ module ncv_issue_seq
     output opnd_beat_t beat_o
 );
 
-  localparam int unsigned SlotW = $clog2(NumSeqSlots);
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned Lat = VrfReadLatency;
 
   typedef logic [SlotW-1:0] slot_t;
@@ -51,36 +52,36 @@ module ncv_issue_seq
   // Slots
   // --------------------------------------------------------------------------
 
-  localparam int unsigned SlotCntW = $clog2(NumSeqSlots + 1);
+  localparam int unsigned SlotCntW = $clog2(Slots + 1);
 
-  logic       [NumSeqSlots-1:0]                 slot_valid_q;
-  seq_instr_t [NumSeqSlots-1:0]                 slot_q;
-  count_t     [NumSeqSlots-1:0][NumStreams-1:0] requested_q;
-  slot_t      [NumSeqSlots-1:0]                 order_q;
-  slot_t      [NumSeqSlots-1:0]                 order_d;
-  logic       [   SlotCntW-1:0]                 order_cnt_q;
-  logic       [   SlotCntW-1:0]                 order_cnt_d;
-  logic       [   SlotCntW-1:0]                 survivors;
-  slot_t                                        cur;
-  slot_t                                        load_slot;
-  beat_idx_t                                    group_q;
+  logic       [   Slots-1:0]                 slot_valid_q;
+  seq_instr_t [   Slots-1:0]                 slot_q;
+  count_t     [   Slots-1:0][NumStreams-1:0] requested_q;
+  slot_t      [   Slots-1:0]                 order_q;
+  slot_t      [   Slots-1:0]                 order_d;
+  logic       [SlotCntW-1:0]                 order_cnt_q;
+  logic       [SlotCntW-1:0]                 order_cnt_d;
+  logic       [SlotCntW-1:0]                 survivors;
+  slot_t                                     cur;
+  slot_t                                     load_slot;
+  beat_idx_t                                 group_q;
 
-  logic       [NumSeqSlots-1:0]                 discard;
-  logic       [NumSeqSlots-1:0]                 leave;
-  logic       [NumSeqSlots-1:0]                 stay;
-  logic                                         load;
-  logic                                         accept;
-  logic                                         cur_done;
-  logic                                         last_group;
-  exec_ctrl_t                                   cur_ctrl;
-  seq_info_t                                    cur_info;
+  logic       [   Slots-1:0]                 discard;
+  logic       [   Slots-1:0]                 leave;
+  logic       [   Slots-1:0]                 stay;
+  logic                                      load;
+  logic                                      accept;
+  logic                                      cur_done;
+  logic                                      last_group;
+  exec_ctrl_t                                cur_ctrl;
+  seq_info_t                                 cur_info;
 
   // Slots are used in selection order, and order_q[0] is being formed
   assign cur      = order_q[0];
   assign cur_ctrl = slot_q[cur].ctrl;
   assign cur_info = slot_q[cur].info;
 
-  for (genvar slot = 0; slot < NumSeqSlots; slot++) begin : g_slot_state
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_state
     assign discard[slot] = slot_valid_q[slot] && flush_hits(flush_i, slot_q[slot].ctrl.rob_id);
     assign leave[slot]   = slot_valid_q[slot] &&
                            (discard[slot] || (slot_t'(slot) == cur && accept && last_group));
@@ -93,20 +94,20 @@ module ncv_issue_seq
   always_comb begin
     survivors = '0;
     load_slot = '0;
-    for (int slot = NumSeqSlots - 1; slot >= 0; slot--) begin
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
       if (!stay[slot]) load_slot = slot_t'(slot);
       survivors += SlotCntW'(slot_valid_q[slot] && !(slot_t'(slot) == cur && cur_done));
     end
   end
 
-  assign in_ready_o = survivors < SlotCntW'(NumSeqSlots);
+  assign in_ready_o = survivors < SlotCntW'(Slots);
   assign load       = in_valid_i && in_ready_o;
 
   // Survivors keep their order and a new instruction goes behind them
   always_comb begin
     order_d     = order_q;
     order_cnt_d = '0;
-    for (int pos = 0; pos < NumSeqSlots; pos++) begin
+    for (int pos = 0; pos < Slots; pos++) begin
       if (SlotCntW'(pos) < order_cnt_q && !leave[order_q[pos]]) begin
         order_d[order_cnt_d] = order_q[pos];
         order_cnt_d          = order_cnt_d + SlotCntW'(1);
@@ -125,13 +126,13 @@ module ncv_issue_seq
   // Each slot keeps, per stream, whether beats are left and the register of
   // the next one. Both are formed from registers a cycle ahead, so a read
   // request starts at a flop and not at the slot search.
-  logic  [NumSeqSlots-1:0][NumStreams-1:0] left_q;
-  preg_t [NumSeqSlots-1:0][NumStreams-1:0] next_preg_q;
-  logic  [NumSeqSlots-1:0][NumStreams-1:0] left_step;
-  preg_t [NumSeqSlots-1:0][NumStreams-1:0] preg_step;
-  logic  [NumSeqSlots-1:0][NumStreams-1:0] slot_written;
-  logic  [ NumStreams-1:0]                 left_load;
-  preg_t [ NumStreams-1:0]                 preg_load;
+  logic  [     Slots-1:0][NumStreams-1:0] left_q;
+  preg_t [     Slots-1:0][NumStreams-1:0] next_preg_q;
+  logic  [     Slots-1:0][NumStreams-1:0] left_step;
+  preg_t [     Slots-1:0][NumStreams-1:0] preg_step;
+  logic  [     Slots-1:0][NumStreams-1:0] slot_written;
+  logic  [NumStreams-1:0]                 left_load;
+  preg_t [NumStreams-1:0]                 preg_load;
 
   // Register of a beat, from the group registers of its stream
   /* verilator lint_off UNUSEDSIGNAL */
@@ -145,7 +146,7 @@ module ncv_issue_seq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar slot = 0; slot < NumSeqSlots; slot++) begin : g_slot_next
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_next
     for (genvar st = 0; st < NumStreams; st++) begin : g_stream_next
       count_t after;
 
@@ -199,7 +200,7 @@ module ncv_issue_seq
     always_comb begin
       has_target = 1'b0;
       target[st] = cur;
-      for (int pos = NumSeqSlots - 1; pos >= 0; pos--) begin
+      for (int pos = Slots - 1; pos >= 0; pos--) begin
         if (SlotCntW'(pos) < order_cnt_q && left_q[order_q[pos]][st]) begin
           has_target = 1'b1;
           target[st] = order_q[pos];
@@ -358,11 +359,11 @@ module ncv_issue_seq
       order_cnt_q  <= '0;
       group_q      <= '0;
     end else begin
-      for (int slot = 0; slot < NumSeqSlots; slot++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
         if (leave[slot]) slot_valid_q[slot] <= 1'b0;
       end
 
-      for (int slot = 0; slot < NumSeqSlots; slot++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
         for (int st = 0; st < NumStreams; st++) begin
           if (gnt[st] && target[st] == slot_t'(slot)) begin
             requested_q[slot][st] <= requested_q[slot][st] + count_t'(1);
@@ -408,7 +409,7 @@ module ncv_issue_seq
   assert property ($countones(slot_valid_q) == order_cnt_q)
   else $error("slot order list and valid slots disagree");
 
-  for (genvar pos = 0; pos < NumSeqSlots; pos++) begin : g_order_checks
+  for (genvar pos = 0; pos < Slots; pos++) begin : g_order_checks
     assert property (SlotCntW'(pos) < order_cnt_q |-> slot_valid_q[order_q[pos]])
     else $error("slot order list names a free slot");
   end
@@ -436,7 +437,7 @@ module ncv_issue_seq
   end
 
   // The next-beat state agrees with the request counts
-  for (genvar slot = 0; slot < NumSeqSlots; slot++) begin : g_next_checks
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_next_checks
     for (genvar st = 0; st < NumStreams; st++) begin : g_next_stream
       assert property (slot_valid_q[slot] |->
                        left_q[slot][st] == (requested_q[slot][st] < slot_q[slot].info.beats[st]))

@@ -8,7 +8,7 @@ module ncv_issue_store_seq
   import ncv_issue_pkg::*;
 #(
     parameter int unsigned Stores    = 4,
-    parameter int unsigned BeatDepth = 4
+    parameter int unsigned BeatDepth = NcvCfg.stream_beats
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -30,6 +30,8 @@ package ncv_pkg;
     int unsigned paddr_width;
     int unsigned vaddr_width;
     int unsigned axi_data_width;
+    int unsigned stream_beats;
+    int unsigned sequencer_slots;
   } ncv_cfg_t;
 
   localparam ncv_cfg_t NcvCfg = '{
@@ -52,7 +54,9 @@ package ncv_pkg;
       store_addr_entries: 512,
       paddr_width:        56,
       vaddr_width:        64,
-      axi_data_width:     256
+      axi_data_width:     256,
+      stream_beats:       4,
+      sequencer_slots:    3
   };
 
   // Widths of the shared types follow the default configuration. A unit

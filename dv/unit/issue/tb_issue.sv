@@ -3,9 +3,24 @@
 // Random and directed testbench of the issue unit
 // ============================================================================
 
-module tb_issue;
-
+module tb_issue
   import ncv_pkg::*;
+#(
+    parameter int unsigned Entries        = NcvCfg.queue_entries,
+    parameter int unsigned StreamBeats    = NcvCfg.stream_beats,
+    parameter int unsigned SequencerSlots = NcvCfg.sequencer_slots
+);
+
+  function automatic ncv_cfg_t issue_cfg();
+    ncv_cfg_t cfg;
+    cfg                 = NcvCfg;
+    cfg.queue_entries   = Entries;
+    cfg.stream_beats    = StreamBeats;
+    cfg.sequencer_slots = SequencerSlots;
+    return cfg;
+  endfunction
+
+  localparam ncv_cfg_t IssueCfg = issue_cfg();
 
   // --------------------------------------------------------------------------
   // Settings
@@ -59,7 +74,9 @@ module tb_issue;
   logic        [    NumPhysRegs-1:0] stored1;
   rob_id_t     [      NumQueues-1:0] select_rob_id;
 
-  ncv_issue u_dut (
+  ncv_issue #(
+      .Cfg(IssueCfg)
+  ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .issue_valid_i     (issue_valid),

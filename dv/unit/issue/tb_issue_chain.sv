@@ -7,8 +7,24 @@
 // S vse64 v20, L vle64 v8 m8 whose beats 12..15 are held behind S,
 // C1 vadd.vv v16,v8,v8 m8, C2 vfadd.vv v24,v16,v16 m8. S commits only after O
 // completes, so O must get the FPU sequencer although C2 woke earlier.
-module tb_issue_chain;
+module tb_issue_chain
   import ncv_pkg::*;
+#(
+    parameter int unsigned Entries        = NcvCfg.queue_entries,
+    parameter int unsigned StreamBeats    = NcvCfg.stream_beats,
+    parameter int unsigned SequencerSlots = NcvCfg.sequencer_slots
+);
+
+  function automatic ncv_cfg_t issue_cfg();
+    ncv_cfg_t cfg;
+    cfg                 = NcvCfg;
+    cfg.queue_entries   = Entries;
+    cfg.stream_beats    = StreamBeats;
+    cfg.sequencer_slots = SequencerSlots;
+    return cfg;
+  endfunction
+
+  localparam ncv_cfg_t IssueCfg = issue_cfg();
 
   logic clk = 0, rst_n = 0;
   always #5 clk = ~clk;
@@ -30,7 +46,9 @@ module tb_issue_chain;
   logic [NumQueues-1:0] select_valid;
   rob_id_t [NumQueues-1:0] select_rob_id;
 
-  ncv_issue u_dut (
+  ncv_issue #(
+      .Cfg(IssueCfg)
+  ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .issue_valid_i(issue_valid),
