@@ -650,9 +650,19 @@ module ncv_agu
   // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
 
+  // The TLB sizes follow Cfg, and the other fields size the shared types. The
+  // round-robin victim wraps at a power of two, and the MMU slot field is
+  // one bit wide.
   initial begin
-    assert (Cfg == NcvCfg)
-    else $fatal(1, "ncv_agu supports the default configuration only");
+    ncv_cfg_t shared_cfg;
+    shared_cfg             = Cfg;
+    shared_cfg.tlb_entries = NcvCfg.tlb_entries;
+    shared_cfg.tlb_misses  = NcvCfg.tlb_misses;
+    assert (shared_cfg == NcvCfg)
+    else $fatal(1, "ncv_agu: the shared types are sized for NcvCfg");
+    assert (Cfg.tlb_entries >= 2 && (Cfg.tlb_entries & (Cfg.tlb_entries - 1)) == 0 &&
+            Cfg.tlb_misses inside {1, 2})
+    else $fatal(1, "ncv_agu: TLB entries must be a power of two and misses one or two");
   end
 
   memory_uop_a :

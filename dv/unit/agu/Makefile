@@ -29,12 +29,31 @@ VERILATOR_FLAGS := --cc --exe --build -j 2 -Wall --assert \
                    -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET \
                    --x-assign unique --x-initial unique -CFLAGS -O2
 
-.PHONY: test
-test: $(BUILD_DIR)/Vncv_agu_tb
+# REDUCED sets the TLB entries and miss slots of a reduced unit, which runs
+# the same seeds after the full unit. Each size is built in its own folder,
+# because the generated make files search the folder above for objects.
+REDUCED     := 4 1
+REDUCED_DIR := $(BUILD_DIR)-reduced
+TLB_PARAMS   = -GTlbEntries=$(word 1,$(1)) -GTlbMisses=$(word 2,$(1)) \
+               -CFLAGS -DNCV_AGU_TLB_MISSES=$(word 2,$(1))
+
+.PHONY: test test-full test-reduced
+test: test-full test-reduced
+
+test-full: $(BUILD_DIR)/Vncv_agu_tb
+	@for seed in $(SEEDS); do $< $$seed $(CYCLES) || exit 1; done
+
+test-reduced: $(REDUCED_DIR)/Vncv_agu_tb
 	@for seed in $(SEEDS); do $< $$seed $(CYCLES) || exit 1; done
 
 $(BUILD_DIR)/Vncv_agu_tb: $(SOURCES) ncv_agu_test.cpp
-	mkdir -p $(BUILD_DIR)
+	mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_FLAGS) --top-module ncv_agu_tb \
-	  --Mdir $(BUILD_DIR) -o Vncv_agu_tb \
+	  --Mdir $(@D) -o Vncv_agu_tb \
+	  $(SOURCES) $(abspath ncv_agu_test.cpp)
+
+$(REDUCED_DIR)/Vncv_agu_tb: $(SOURCES) ncv_agu_test.cpp
+	mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_FLAGS) $(call TLB_PARAMS,$(REDUCED)) --top-module ncv_agu_tb \
+	  --Mdir $(@D) -o Vncv_agu_tb \
 	  $(SOURCES) $(abspath ncv_agu_test.cpp)

@@ -6,7 +6,10 @@
 module ncv_agu_tb
   import ncv_pkg::*;
   import ncv_lsu_pkg::*;
-(
+#(
+    parameter int unsigned TlbEntries = NcvCfg.tlb_entries,
+    parameter int unsigned TlbMisses  = NcvCfg.tlb_misses
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -104,6 +107,16 @@ module ncv_agu_tb
     input logic       flush_all_i,
     input logic [5:0] flush_rob_id_i
 );
+
+  function automatic ncv_cfg_t tlb_cfg();
+    ncv_cfg_t cfg;
+    cfg             = NcvCfg;
+    cfg.tlb_entries = TlbEntries;
+    cfg.tlb_misses  = TlbMisses;
+    return cfg;
+  endfunction
+
+  localparam ncv_cfg_t AguCfg = tlb_cfg();
 
   ruop_t        ruop;
   vrf_rd_req_t  rd_req;
@@ -208,7 +221,9 @@ module ncv_agu_tb
   // Device under test
   // --------------------------------------------------------------------------
 
-  ncv_agu u_agu (
+  ncv_agu #(
+      .Cfg(AguCfg)
+  ) u_agu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .uop_valid_i      (uop_valid_i),

@@ -17,8 +17,14 @@
 #include "Vncv_agu_tb.h"
 #include "verilated.h"
 
+// Miss slots of the unit under test, set with its TlbMisses parameter
+#ifndef NCV_AGU_TLB_MISSES
+#define NCV_AGU_TLB_MISSES 2
+#endif
+
 namespace {
 
+constexpr int kTlbMisses = NCV_AGU_TLB_MISSES;
 constexpr int kRows = 64;
 constexpr int kVlenBytes = 64;
 constexpr int kBurstBeats = 4;
@@ -1149,7 +1155,8 @@ void Bench::step() {
     for (const auto& pending : mmu_) {
       if (pending.slot == int(dut.mmu_req_slot_o)) fail("MMU slot reused while outstanding");
     }
-    if (mmu_.size() >= 2) fail("more than two MMU misses outstanding");
+    if (int(dut.mmu_req_slot_o) >= kTlbMisses) fail("MMU request on a slot that does not exist");
+    if (mmu_.size() >= size_t(kTlbMisses)) fail("more MMU misses outstanding than miss slots");
     // A dropped slot still sends its request, so the page may belong to a
     // recent instruction that faulted or was purged
     bool known = false;
@@ -1498,7 +1505,7 @@ bool Bench::directed_high_pages() {
   std::printf("high pages: %ld instructions, MMU responses %ld on slot 0 and %ld on slot 1\n",
               count_.instrs - instrs, slot0, slot1);
   if (count_.instrs - instrs != kCount) fail("high pages: not every access finished");
-  if (slot0 == 0 || slot1 == 0) fail("high pages: a miss slot was never used");
+  if (slot0 == 0 || (kTlbMisses > 1 && slot1 == 0)) fail("high pages: a miss slot was never used");
   if (count_.page_faults == faults) fail("high pages: the unmapped page did not fault");
   directed_ = false;
   chan_ready_pct_ = 85;

@@ -30,10 +30,11 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET -Wno-WIDTHE
 # sequences after the full unit. Two-beat streams leave no room for one
 # source of an add to lead the other on their shared bank, so the reduced
 # unit forms one element group in about two cycles and its stream runs ask
-# for 450 beats per 1000 cycles.
+# for 450 beats per 1000 cycles. Each size is built in its own folder,
+# because the generated make files search the folder above for objects.
 REDUCED         := 2 2 2
 REDUCED_PERMILLE = 450
-REDUCED_DIR     := $(BUILD_DIR)/reduced
+REDUCED_DIR     := $(BUILD_DIR)-reduced
 SIZE_PARAMS      = -GEntries=$(word 1,$(1)) -GStreamBeats=$(word 2,$(1)) \
                    -GSequencerSlots=$(word 3,$(1))
 
