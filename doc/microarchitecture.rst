@@ -740,6 +740,12 @@ has an untranslated element. A fault is kept as the lowest faulting element.
 Past a load fault the remaining bursts still take their rows, and only the
 final one is sent, as a skip carrying the last flag.
 
+The entry count and the miss slots are taken from ``Cfg.tlb_entries`` and
+``Cfg.tlb_misses``. The entry count must be a power of two, because the
+round-robin victim pointer wraps only there, and the MMU slot field allows
+one or two misses. The unit test runs at 16 entries with two misses and at
+4 entries with one.
+
 Strided and indexed requests carry a block-aligned address, and each names
 its element piece by element and piece number (blocks counted from the
 element's first block). The offset field gives the byte at which the element
