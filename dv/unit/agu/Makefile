@@ -30,10 +30,10 @@ VERILATOR_FLAGS := --cc --exe --build -j 2 -Wall --assert \
                    --x-assign unique --x-initial unique -CFLAGS -O2
 
 # REDUCED sets the TLB entries and miss slots of a reduced unit, which runs
-# the same seeds after the full unit. Each size is built in its own folder,
+# the same seeds after the full unit. Its objects sit one folder down,
 # because the generated make files search the folder above for objects.
 REDUCED     := 4 1
-REDUCED_DIR := $(BUILD_DIR)-reduced
+REDUCED_DIR := $(BUILD_DIR)/reduced
 TLB_PARAMS   = -GTlbEntries=$(word 1,$(1)) -GTlbMisses=$(word 2,$(1)) \
                -CFLAGS -DNCV_AGU_TLB_MISSES=$(word 2,$(1))
 
@@ -53,7 +53,7 @@ $(BUILD_DIR)/Vncv_agu_tb: $(SOURCES) ncv_agu_test.cpp
 	  $(SOURCES) $(abspath ncv_agu_test.cpp)
 
 $(REDUCED_DIR)/Vncv_agu_tb: $(SOURCES) ncv_agu_test.cpp
-	mkdir -p $(@D)
+	mkdir -p $(@D)/obj
 	$(VERILATOR) $(VERILATOR_FLAGS) $(call TLB_PARAMS,$(REDUCED)) --top-module ncv_agu_tb \
-	  --Mdir $(@D) -o Vncv_agu_tb \
+	  --Mdir $(@D)/obj -o ../Vncv_agu_tb \
 	  $(SOURCES) $(abspath ncv_agu_test.cpp)

@@ -30,11 +30,11 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-SYNCASYNCNET -Wno-WIDTHE
 # sequences after the full unit. Two-beat streams leave no room for one
 # source of an add to lead the other on their shared bank, so the reduced
 # unit forms one element group in about two cycles and its stream runs ask
-# for 450 beats per 1000 cycles. Each size is built in its own folder,
-# because the generated make files search the folder above for objects.
+# for 450 beats per 1000 cycles. Its objects sit one folder down, because
+# the generated make files search the folder above for objects.
 REDUCED         := 2 2 2
 REDUCED_PERMILLE = 450
-REDUCED_DIR     := $(BUILD_DIR)-reduced
+REDUCED_DIR     := $(BUILD_DIR)/reduced
 SIZE_PARAMS      = -GEntries=$(word 1,$(1)) -GStreamBeats=$(word 2,$(1)) \
                    -GSequencerSlots=$(word 3,$(1))
 
@@ -68,10 +68,10 @@ $(BUILD_DIR)/Vtb_issue: $(SOURCES)
 	  > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(REDUCED_DIR)/Vtb_issue: $(SOURCES)
-	mkdir -p $(@D)
+	mkdir -p $(@D)/obj
 	$(VERILATOR) --binary --timing -j 2 -Wall $(LINT_WAIVERS) --assert \
 	  --x-assign unique --x-initial unique $(call SIZE_PARAMS,$(REDUCED)) \
-	  -CFLAGS -O1 --top-module tb_issue --Mdir $(@D) -o Vtb_issue $(SOURCES) \
+	  -CFLAGS -O1 --top-module tb_issue --Mdir $(@D)/obj -o ../Vtb_issue $(SOURCES) \
 	  > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 # Directed case: chained consumers behind a held load
