@@ -352,6 +352,16 @@ arrays and the reason each is kept in flops.
 A payload kept in a macro would add a cycle to every hand-off, because a
 macro returns its read data in the cycle after the address.
 
+The sizes above are those of ``NcvCfg``. Three of them are taken from the
+unit's ``Cfg`` parameter and can be reduced for the layout, down to two each:
+the queue depth (``queue_entries``), the source stream depth of the ALU and
+MUL sequencers and the store-data beat buffer (``stream_beats``, the FPU
+streams keep two beats more) and the sequencer slots (``sequencer_slots``).
+The other sizes are fixed by the shared types. With two-beat streams the
+sources of one element group no longer run apart on their shared bank, so a
+sequencer forms about one group in two cycles. The reduced unit serves the
+layout (``syn/README.rst``).
+
 5 Register file
 ===============
 
@@ -729,6 +739,12 @@ it is outstanding, so a younger instruction never starts while an older one
 has an untranslated element. A fault is kept as the lowest faulting element.
 Past a load fault the remaining bursts still take their rows, and only the
 final one is sent, as a skip carrying the last flag.
+
+The entry count and the miss slots are taken from ``Cfg.tlb_entries`` and
+``Cfg.tlb_misses``. The entry count must be a power of two, because the
+round-robin victim pointer wraps only there, and the MMU slot field allows
+one or two misses. The unit test runs at 16 entries with two misses and at
+4 entries with one.
 
 Strided and indexed requests carry a block-aligned address, and each names
 its element piece by element and piece number (blocks counted from the
