@@ -103,6 +103,9 @@ class PhysMemory {
   std::map<uint64_t, unsigned> write_error_blocks;
   // Blocks whose read responses are lost
   std::set<uint64_t> lost_blocks;
+  // Blocks whose next write burst gets no B response. The burst that
+  // touches a block takes it out of the set.
+  std::set<uint64_t> lost_write_blocks;
 
  private:
   std::unordered_map<uint64_t, uint8_t> bytes_;

@@ -88,6 +88,7 @@ struct Harness::WriteTxn {
   uint64_t aw_cycle    = 0;
   uint64_t b_cycle     = 0;
   unsigned error       = 0;  // BRESP
+  bool     lost        = false;
 };
 
 struct Harness::MmuTxn {
@@ -995,8 +996,26 @@ int Harness::rob_of(size_t prog) const {
   return -1;
 }
 
+// A write whose B response is withheld does not count as outstanding
 bool Harness::idle() const {
-  return reads_.empty() && writes_.empty() && w_beats_.empty() && mmu_txns_.empty();
+  bool writes_done = std::all_of(writes_.begin(), writes_.end(),
+                                 [](const std::unique_ptr<WriteTxn> &txn) { return txn->lost; });
+  return reads_.empty() && writes_done && w_beats_.empty() && mmu_txns_.empty();
+}
+
+bool Harness::mem_idle() const { return top_->mem_idle_o; }
+
+unsigned Harness::lost_writes() const {
+  return unsigned(std::count_if(writes_.begin(), writes_.end(),
+                                [](const std::unique_ptr<WriteTxn> &txn) { return txn->lost; }));
+}
+
+void Harness::release_lost_writes() {
+  for (auto &txn : writes_)
+    if (txn->lost) {
+      txn->lost    = false;
+      txn->b_cycle = cycle_;
+    }
 }
 
 // ----------------------------------------------------------------------------
@@ -1057,7 +1076,7 @@ void Harness::axi_drive() {
     for (auto &txn : writes_) {
       if (seen_ids.count(txn->id)) continue;
       seen_ids.insert(txn->id);
-      if (txn->received > txn->len && txn->b_cycle <= cycle_) {
+      if (txn->received > txn->len && !txn->lost && txn->b_cycle <= cycle_) {
         b_active_ = true;
         b_id_     = txn->id;
         b_resp_   = txn->error;
@@ -1127,6 +1146,7 @@ void Harness::axi_update() {
     txn->addr    = top_->ar_addr_o;
     txn->len     = top_->ar_len_o;
     txn->ready_cycle = cycle_ + latency;
+    if (on_read_address) on_read_address(txn->id, txn->addr, txn->len);
     uint64_t start = txn->addr & ~uint64_t(kBeat - 1);
     uint64_t end   = start + uint64_t(kBeat) * (txn->len + 1) - 1;
     checker.expect(txn->id < kReadIds, cycle_, "ARID " + std::to_string(txn->id) + " above 47");
@@ -1177,6 +1197,14 @@ void Harness::axi_update() {
     checker.expect(top_->aw_size_o == 5 && top_->aw_burst_o == 1 && top_->aw_attr_o == 0, cycle_,
                    "AW size, burst or attributes");
     checker.expect(txn->len <= 3 && (start >> 7) == (end >> 7), cycle_, "AW burst crosses 128 bytes");
+
+    // A lost B response holds every later response on its ID, as a stuck
+    // target would
+    for (uint64_t block = start; block <= end; block += kBeat)
+      if (phys.lost_write_blocks.erase(block)) txn->lost = true;
+    if (verbose && txn->lost)
+      std::printf("%8llu AW id %u: B response withheld\n", (unsigned long long)cycle_, txn->id);
+    if (on_write_address) on_write_address(txn->id, txn->addr, txn->len);
     writes_.push_back(std::move(txn));
   }
   if (top_->w_valid_o && w_ready_) {

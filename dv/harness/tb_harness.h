@@ -155,6 +155,16 @@ class Harness {
   uint64_t aw_count             = 0;
   unsigned reads_outstanding() const { return unsigned(reads_.size()); }
   bool     ras_irq() const;
+  bool     mem_idle() const;
+
+  // Address handshakes as the AXI model takes them
+  std::function<void(unsigned id, uint64_t addr, unsigned len)> on_read_address;
+  std::function<void(unsigned id, uint64_t addr, unsigned len)> on_write_address;
+
+  // Writes whose B response phys.lost_write_blocks withheld, and the release
+  // that answers them after the next step()
+  unsigned lost_writes() const;
+  void     release_lost_writes();
   std::vector<uint64_t> cmpl_cycles;      // per program index, cycle of its completion
   std::vector<uint64_t> dispatch_cycles;  // per program index, cycle of its last dispatch
 

@@ -1773,6 +1773,11 @@ const std::map<std::string, TestFunction> &tests() {
       {"buffer_collisions", test_buffer_collisions},
       {"stride_x0", test_stride_x0},
       {"fault_first_trim", test_fault_first_trim},
+      {"lost_write", test_lost_write},
+      {"poison_mask", test_poison_mask},
+      {"strided_store_long", test_strided_store_long},
+      {"bw_copy", test_bw_copy},
+      {"bw_vse64_shared", test_bw_vse64_shared},
   };
   return registry;
 }

@@ -83,6 +83,14 @@ bool test_buffer_collisions(Harness &h);
 bool test_stride_x0(Harness &h);
 bool test_fault_first_trim(Harness &h);
 
+// Lost B responses, mask poison, long strides and store bandwidth of
+// tb_tests_store.cpp
+bool test_lost_write(Harness &h);
+bool test_poison_mask(Harness &h);
+bool test_strided_store_long(Harness &h);
+bool test_bw_copy(Harness &h);
+bool test_bw_vse64_shared(Harness &h);
+
 // Every load and store form of the V extension, as the harness names them
 inline const std::vector<std::string> kEveryForm = {
     "unit-stride load",
