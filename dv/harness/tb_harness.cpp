@@ -998,16 +998,20 @@ int Harness::rob_of(size_t prog) const {
 
 // A write whose B response is withheld does not count as outstanding
 bool Harness::idle() const {
-  bool writes_done = std::all_of(writes_.begin(), writes_.end(),
-                                 [](const std::unique_ptr<WriteTxn> &txn) { return txn->lost; });
-  return reads_.empty() && writes_done && w_beats_.empty() && mmu_txns_.empty();
+  return reads_.empty() && writes_.size() == withheld_writes() && w_beats_.empty() &&
+         mmu_txns_.empty();
 }
 
 bool Harness::mem_idle() const { return top_->mem_idle_o; }
 
-unsigned Harness::lost_writes() const {
-  return unsigned(std::count_if(writes_.begin(), writes_.end(),
-                                [](const std::unique_ptr<WriteTxn> &txn) { return txn->lost; }));
+unsigned Harness::withheld_writes() const {
+  std::set<unsigned> stuck;
+  unsigned           count = 0;
+  for (auto &txn : writes_) {
+    if (txn->lost) stuck.insert(txn->id);
+    if (stuck.count(txn->id)) count++;
+  }
+  return count;
 }
 
 void Harness::release_lost_writes() {

@@ -161,9 +161,9 @@ class Harness {
   std::function<void(unsigned id, uint64_t addr, unsigned len)> on_read_address;
   std::function<void(unsigned id, uint64_t addr, unsigned len)> on_write_address;
 
-  // Writes whose B response phys.lost_write_blocks withheld, and the release
-  // that answers them after the next step()
-  unsigned lost_writes() const;
+  // Writes without a B response, those that phys.lost_write_blocks chose and
+  // those behind them on their IDs, and the release that answers them
+  unsigned withheld_writes() const;
   void     release_lost_writes();
   std::vector<uint64_t> cmpl_cycles;      // per program index, cycle of its completion
   std::vector<uint64_t> dispatch_cycles;  // per program index, cycle of its last dispatch

@@ -1774,6 +1774,7 @@ const std::map<std::string, TestFunction> &tests() {
       {"stride_x0", test_stride_x0},
       {"fault_first_trim", test_fault_first_trim},
       {"lost_write", test_lost_write},
+      {"lost_write_chained", test_lost_write_chained},
       {"poison_mask", test_poison_mask},
       {"strided_store_long", test_strided_store_long},
       {"bw_copy", test_bw_copy},

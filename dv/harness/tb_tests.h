@@ -86,6 +86,7 @@ bool test_fault_first_trim(Harness &h);
 // Lost B responses, mask poison, long strides and store bandwidth of
 // tb_tests_store.cpp
 bool test_lost_write(Harness &h);
+bool test_lost_write_chained(Harness &h);
 bool test_poison_mask(Harness &h);
 bool test_strided_store_long(Harness &h);
 bool test_bw_copy(Harness &h);

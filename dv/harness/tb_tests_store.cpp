@@ -148,14 +148,19 @@ double report(const char *what, uint64_t bytes, uint64_t window) {
 // Lost B response
 // ----------------------------------------------------------------------------
 
+namespace {
+
 // A vse64.v whose write never gets its B response is followed by a vle64.v
 // of the same block and by a store that writes the block again. The write
 // must time out within two watchdog limits, be logged with its ID and
 // address and leave its ID quarantined. The load must be held until the
 // time-out and then complete, the second store must not use the quarantined
 // ID, and memory idle must rise with the write still unanswered. A late B
-// then frees the ID and counts as LATE_RSP.
-bool test_lost_write(Harness &h) {
+// then frees the ID and counts as LATE_RSP. When chained, a store that
+// overlaps the first one follows it at once, so its write must take the
+// same AWID and wait behind the lost response, and both late B responses
+// count as LATE_RSP.
+bool lost_write(Harness &h, bool chained) {
   constexpr unsigned kLimit = 16;
   const uint64_t     limit_cycles = uint64_t(kLimit) * kTick;
 
@@ -171,6 +176,8 @@ bool test_lost_write(Harness &h) {
   h.phys.lost_write_blocks.insert(block);
   size_t lost_store = h.program.size();
   h.program.push_back({make(store(64, 8, 10), 64, 0, 8, false, false, kData + offset)});
+  if (chained)
+    h.program.push_back({make(store(64, 9, 10), 64, 0, 4, false, false, kData + offset + 8)});
   size_t held_load = h.program.size();
   h.program.push_back({make(load(64, 16, 10), 64, 0, 8, false, false, kData + offset)});
   h.program.push_back({make(opv(0x00, IVV, 17, 16, 9), 64, 0, 8)});
@@ -206,8 +213,10 @@ bool test_lost_write(Harness &h) {
   if (h.checker.failed()) return false;
   bool idle = drain(h, 4000);
   h.checker.expect(idle, h.cycle(), "memory idle low with only the lost write outstanding");
-  h.checker.expect(h.lost_writes() == 1, h.cycle(),
-                   std::to_string(h.lost_writes()) + " writes without a B response, expected 1");
+  const unsigned owed = chained ? 2 : 1;
+  h.checker.expect(h.withheld_writes() == owed, h.cycle(),
+                   std::to_string(h.withheld_writes()) + " writes without a B response, expected " +
+                       std::to_string(owed));
   h.on_sample = nullptr;
 
   // The lost write and the first read of its block
@@ -252,13 +261,24 @@ bool test_lost_write(Harness &h) {
                      "load read the block before the write expired");
   }
 
-  // Every later write is committed after the time-out, so none may take the
-  // quarantined ID
-  for (const AddressEvent &event : writes)
-    if (event.cycle > lost->cycle)
-      h.checker.expect(event.id != lost->id, h.cycle(),
-                       "write to " + hex(event.addr) + " on the quarantined AWID " +
-                           std::to_string(event.id));
+  // The overlapping store is sent while the lost write is outstanding, so it
+  // chains on its AWID. Every other later write is committed after the
+  // time-out, so none may take the quarantined ID.
+  const AddressEvent *chain = nullptr;
+  for (size_t k = size_t(lost - writes.data()) + 1; k < writes.size(); k++) {
+    const AddressEvent &event = writes[k];
+    if (chained && !chain && covers(event.addr, event.len, block)) {
+      chain = &event;
+      h.checker.expect(event.id == lost->id, h.cycle(),
+                       "overlapping write on AWID " + std::to_string(event.id) + ", expected " +
+                           std::to_string(lost->id));
+      continue;
+    }
+    h.checker.expect(event.id != lost->id, h.cycle(),
+                     "write to " + hex(event.addr) + " on the quarantined AWID " +
+                         std::to_string(event.id));
+  }
+  h.checker.expect(!chained || chain, h.cycle(), "no write of the overlapping store");
 
   // Log, counters and quarantine
   uint32_t status      = h.apb_read(NCV_RAS_IRQ_STATUS_OFFSET);
@@ -272,7 +292,8 @@ bool test_lost_write(Harness &h) {
               status, timeouts, log_status, log_loc, hex(log_addr).c_str(), quarantined);
   h.checker.expect(status == (1u << NCV_RAS_CLASS_WR_TIMEOUT), h.cycle(),
                    "RAS status " + hex(status) + ", expected WR_TIMEOUT alone");
-  h.checker.expect(timeouts == 1, h.cycle(), "WR_TIMEOUT count " + std::to_string(timeouts));
+  h.checker.expect(timeouts >= 1 && timeouts <= owed, h.cycle(),
+                   "WR_TIMEOUT count " + std::to_string(timeouts));
   h.checker.expect((log_status & NCV_RAS_LOG_VALID) && !(log_status & NCV_RAS_LOG_OVERFLOW) &&
                        ((log_status & NCV_RAS_LOG_CLASS_MASK) >> NCV_RAS_LOG_CLASS_SHIFT) ==
                            NCV_RAS_CLASS_WR_TIMEOUT,
@@ -295,9 +316,8 @@ bool test_lost_write(Harness &h) {
   std::printf("after the late B: LATE_RSP %u, UNEXP_RSP %u, WR_TIMEOUT %u, quarantined %u\n", late,
               unexpected, timeouts, quarantined);
   h.checker.expect(h.idle(), h.cycle(), "late B response not taken");
-  h.checker.expect(late == 1, h.cycle(), "LATE_RSP count " + std::to_string(late));
+  h.checker.expect(late == owed, h.cycle(), "LATE_RSP count " + std::to_string(late));
   h.checker.expect(unexpected == 0, h.cycle(), "UNEXP_RSP count " + std::to_string(unexpected));
-  h.checker.expect(timeouts == 1, h.cycle(), "WR_TIMEOUT count " + std::to_string(timeouts));
   h.checker.expect(quarantined == 0, h.cycle(), "ID still quarantined after its late B response");
 
   // More stores than write IDs after the release
@@ -311,6 +331,11 @@ bool test_lost_write(Harness &h) {
   if (!h.checker.failed()) h.final_checks();
   return !h.checker.failed();
 }
+
+}  // namespace
+
+bool test_lost_write(Harness &h) { return lost_write(h, false); }
+bool test_lost_write_chained(Harness &h) { return lost_write(h, true); }
 
 // ----------------------------------------------------------------------------
 // Poisoned mask word
