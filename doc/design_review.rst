@@ -18,9 +18,10 @@ row named here is killed by the unit test of its table
 (``dv/mutants/README.rst``, section 4). A Murphi model named here is run by
 ``make model``, which is not part of CI. A named top-level test that still
 fails is listed with its reason in the known issues, so the entry covers the
-finding only once that test passes. None of the tests named here is listed
-there. Where no test reaches the failing case itself, the entry says so, and
-section 5 of the known issues lists the gap as a weakness.
+finding only once that test passes. Of the tests named here only
+``poison_mask`` (R5) is listed there. Where no test reaches the failing case
+itself, the entry says so, and section 5 of the known issues lists the gap as
+a weakness.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -85,12 +86,14 @@ section 5 of the known issues lists the gap as a weakness.
      - Store data is kept as register beats (at most 16 per store) and a
        512-entry store address queue holds one translated entry per burst,
        strided block or indexed piece.
-     - ``unit-mem`` in part. At its fixed seed the memory bench draws one
-       unmasked byte-strided store with vl = 512, vstart = 2 and a stride of
-       -168 bytes, which places 510 one-beat writes in the address queue and
-       is checked byte by byte. No test is built to reach the case, so a
-       change of the random draw can lose it. Strided stores also run at
-       every EEW and LMUL in ``mem_strided_s1`` and
+     - Top-level ``strided_store_long``: ``vsse8.v`` at vl = 512 with strides
+       from 32 bytes to past 1 MiB, and two such stores back to back, each
+       followed by loads of the same bytes. A store is reported only once
+       all its addresses are buffered and is written only after its commit,
+       so its 512 writes are held at once, and at strides of 128 bytes or
+       more the test requires exactly 512 writes per store. ``unit-mem``
+       draws one such store with 510 writes at its fixed seed. Strided
+       stores also run at every EEW and LMUL in ``mem_strided_s1`` and
        ``mem_matrix_strided_s1``.
    * - R5
      - critical
@@ -102,8 +105,10 @@ section 5 of the known issues lists the gap as a weakness.
        index.
      - ``unit-agu`` (poisoned mask and index words fault with cause 19).
        Top-level ``poison_index`` (a gather and an ordered scatter with a
-       poisoned index word). No top-level test poisons a mask word of a
-       memory access.
+       poisoned index word). Top-level ``poison_mask`` poisons one v0 word
+       under masked unit-stride and strided loads and stores and fails,
+       because unit-stride accesses trap below the poisoned word (known
+       issues, section 1).
    * - R6
      - major
      - A gather that used its destination as index faulted at element 3 while
@@ -141,9 +146,13 @@ section 5 of the known issues lists the gap as a weakness.
        new write) and the memory bench case ``lost_b`` (the store leaves the
        table, so its range holds no load, and memory goes idle with the ID
        quarantined). ``wr_ids.sby`` (a quarantined ID owns no write slot,
-       and idle follows the busy IDs). Top-level ``watchdog`` loses a read
-       response only, so no top-level test loses a B response, and no test
-       sends a load to the block of a lost write.
+       and idle follows the busy IDs). Top-level ``lost_write`` and
+       ``lost_write_chained`` (a store whose B response is lost, alone on
+       its AWID or with an overlapping write chained on it: time-out within
+       two limits, log, quarantine, memory idle, a younger load to the block
+       held until the time-out and then completed, no later write on the
+       quarantined ID, and the late responses counted and freeing the
+       ID).
    * - R9
      - major
      - The load bandwidth loop was budgeted without the rename-to-AR and
@@ -160,8 +169,9 @@ section 5 of the known issues lists the gap as a weakness.
      - Stores wake on their address operands and a separate store-data
        sequencer chains on the data.
      - ``unit-issue`` (store-data sequencer). Top-level ``copy_m8`` checks
-       the results of a copy loop, but no test measures its bandwidth, so
-       the bandwidth is not covered.
+       the results of a copy loop, and ``bw_copy`` measures its bandwidth
+       (verification plan, section 5), for which the requirements set no
+       target.
    * - R11
      - major
      - Consecutive stores sharing a 32-byte block waited for each other's B
@@ -170,9 +180,11 @@ section 5 of the known issues lists the gap as a weakness.
        sent on the AWID of the write it overlaps.
      - ``unit-mem`` (``ncv_mem_wr_ids_tb`` chains adjacent stores on one
        AWID). ``store_order.m``. ``wr_ids.sby`` (a write that overlaps
-       outstanding writes takes their ID). Mutant row 44. No test measures
-       the bandwidth of stores that share a block, so the bandwidth is not
-       covered.
+       outstanding writes takes their ID). Mutant row 44. Top-level
+       ``lost_write_chained`` (an overlapping store takes the AWID of the
+       outstanding write). ``bw_vse64_shared`` measures the bandwidth of
+       stores that share a block (verification plan, section 5), for which
+       the requirements set no target.
    * - R12
      - minor
      - A scalar move at vl = 0 returned no scalar.

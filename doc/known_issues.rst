@@ -71,6 +71,12 @@ The following rules are checked in part only.
    * - Read time-out in the cycle of a late response
      - RAS and memory unit tests only. The top-level harness cannot place
        the two in one cycle.
+   * - Value of a load after a write time-out
+     - The interface guarantees no order between a write that timed out and
+       a later load of its bytes. ``lost_write`` compares the load with the
+       model, which holds the stored data. The testbench memory applies W
+       beats when they arrive, before the time-out, so the check cannot tell
+       the two orders apart.
 
 Seeds outside the suite are swept from time to time over the memory,
 speculation and FP reduction tests. A run of seed S is given ``+seed=S
@@ -330,24 +336,18 @@ of them fails a test today.
        ``doc/microarchitecture.rst`` section 9.6 are checked by the pools'
        own assertions and by unit tests with a response on another ID in
        every cycle, not by a proof.
-   * - Long strided stores
-     - No test is built to place the 512 one-beat writes of a single
-       byte-strided store in the store address queue, the failing case of
-       review finding R4 (``doc/design_review.rst``). ``unit-mem`` reaches
-       510 such writes in one store only through a random draw of its fixed
-       seed. The top-level tests keep every element within 24 KiB of the
-       base, which limits the stride at vl = 512 to 48 bytes.
-   * - Lost write responses
-     - No top-level test loses a B response. The write time-out, its log
-       and the release of the store's range are checked in ``unit-mem``
-       only, and no test sends a load to the block of a write that timed
-       out (review finding R8).
-   * - Mask poison in memory accesses
-     - No top-level test poisons a mask word of a memory access. Only
-       ``unit-agu`` checks that such an element faults with cause 19 (review
-       finding R5).
+   * - Write time-out count
+     - The RAS registers specification does not say whether the time-out of
+       an ID that owes two writes counts one ``WR_TIMEOUT`` event or two.
+       The unit counts one in ``lost_write_chained``, which accepts either.
    * - Store bandwidth
-     - The bandwidth of a copy loop (review finding R10) and of consecutive
-       stores that share a 32-byte block (R11) is not measured. ``bw_vse64``
-       measures aligned LMUL 8 stores, none of which shares a block with
-       another, with no loads between them.
+     - The requirements set no target for a copy loop or for stores that
+       share a 32-byte block, and ``bw_copy`` and ``bw_vse64_shared`` print
+       their figures (``doc/verification_plan.rst`` section 5). Short stores
+       are limited by the write IDs. In the AW trace of the two streams of
+       341 stores of 48 bytes on commit cbe2717, a write leaves every 2.7
+       cycles on average, 16 writes in 43 cycles, which matches 16 IDs each
+       held for the 40-cycle B latency. The stream 48 bytes apart is the
+       slower one because its 85 stores that cross a 128-byte boundary take
+       two writes each, 426 writes against 341, and not because stores that
+       share a block wait for each other.

@@ -34,9 +34,10 @@ The harness contains the following models.
    * - AXI memory
      - Random latency (10 to 60 cycles by default), AR, AW and W backpressure,
        responses reordered across IDs, SLVERR and DECERR blocks, lost read
-       responses that answer late. A fixed mode gives 40 cycles and no
-       backpressure for the targets. ``+w_after_aw`` accepts W beats only
-       after their AW.
+       responses that answer late, and a withheld B response that holds
+       every later response on its ID until the test releases it. A fixed
+       mode gives 40 cycles and no backpressure for the targets.
+       ``+w_after_aw`` accepts W beats only after their AW.
    * - MMU
      - Page table with 4 KiB, 2 MiB and 1 GiB pages, random latency, page
        faults, access faults, permission faults and random TLB flushes.
@@ -484,6 +485,43 @@ checks. Rows that differ only in the seed share a line.
        page at element 1 to 511, masked and segment forms, and vl ending at
        the fault. The reported vl is compared with the model and with the
        position of the fault, and every destination is stored and compared.
+   * - ``lost_write``
+     - A ``vse64.v`` whose B response is withheld, at a watchdog limit of 16
+       ticks, followed by a ``vle64.v`` of its block and a store that
+       writes the block again. The time-out must raise the interrupt no
+       earlier than one limit after the store's commit and no later than two
+       limits after its AW plus the BREADY hold of the interface
+       specification (section 8.3) and the event delay of the RAS block. It
+       must count one ``WR_TIMEOUT``, log the AWID and the AW address and
+       leave one ID quarantined with memory idle high.
+       The load must not read the block before the time-out and is compared
+       with the model, and no later write may use the quarantined ID. The
+       released B must count one ``LATE_RSP`` and free the ID, and 24 stores
+       follow.
+   * - ``lost_write_chained``
+     - As ``lost_write``, with a store that overlaps the first one right
+       behind it. Its write must take the same AWID and waits behind the
+       withheld response. One or two ``WR_TIMEOUT`` events are accepted,
+       because the RAS registers specification does not say whether the
+       time-out of one ID with two writes counts once or twice, and both
+       late B responses must count as ``LATE_RSP``.
+   * - ``poison_mask``
+     - Double-bit flip in one word of v0 under masked ``vle8.v``,
+       ``vse8.v``, ``vlse8.v``, ``vsse8.v`` and ``vle16.v``: cause 19 at the
+       lowest element of the word at or above vstart, whatever its mask bit
+       held, the elements from there on neither loaded nor stored, and no
+       trap for accesses that end below the word or start above it. The
+       model's copy of the mask bit at each expected fault is set, because
+       the model cannot see the poison.
+   * - ``strided_store_long``
+     - ``vsse8.v`` at vl = 512 with strides of 32, -48, 129, 4,104, -4,120,
+       1 MiB + 64, 160 and -200 bytes on 4 KiB and 1 GiB pages, the last two
+       back to back, each followed by a ``vlse8.v`` of the same elements and
+       a ``vle8.v`` at its base, every destination compared. At strides of
+       128 bytes or more each store must send exactly 512 writes, because a
+       burst never crosses 128 bytes and each element is accessed once.
+   * - ``bw_copy``, ``bw_vse64_shared``
+     - Reported figures of section 5, with results compared with the model
 
 The tests from ``mem_matrix_strided_s1`` to ``poison_store_forms`` store the
 destination group of every load to its own place in memory right after the
@@ -783,6 +821,36 @@ The VRF write of a loaded word is taken as the edge before the first cycle in
 which the word appears in a macro. Every 8-byte word of the stream is random,
 so its first appearance identifies it.
 
+The following rows print a figure for which the requirements set no target.
+They use the memory mode of the targets and pass when their results match
+the model. The results below were measured by those rows on commit cbe2717,
+whose RTL is that of f41e2db.
+
+.. list-table:: Reported figures
+   :header-rows: 1
+   :widths: 18 56 26
+
+   * - Test
+     - Figure
+     - Result
+   * - ``bw_copy``
+     - 32 pairs of ``vle64.v`` and ``vse64.v`` at LMUL 8 copying 16 KiB, from
+       the first dispatch to the last accepted W beat, in bytes copied per
+       cycle over 32
+     - 85.5 % (599 cycles)
+   * - ``bw_vse64_shared``
+     - 32 ``vse64.v`` at LMUL 8 over 16 KiB, offset by 16 bytes so that each
+       store shares a 32-byte block with the next, measured as ``bw_vse64``
+     - 88.9 % (576 cycles)
+   * - ``bw_vse64_shared``
+     - 341 ``vse64.v`` of six elements (48 bytes) placed 48 bytes apart,
+       so that each store shares a block with the next, measured as
+       ``bw_vse64``
+     - 44.3 % (1,154 cycles)
+   * - ``bw_vse64_shared``
+     - The same stores placed 64 bytes apart, sharing no block
+     - 54.9 % (931 cycles)
+
 6 Formal proofs
 ===============
 
@@ -891,15 +959,9 @@ The following are not covered by any passing top-level test.
   still being written is not tested. The host model keeps every committed
   byte pending until it is written, and the interface does not state what
   memory holds for a committed store whose writes a reset drops.
-* No top-level test loses a B response, so a write time-out and its
-  release of the load hold are checked only in ``unit-mem``.
-* No top-level test poisons a mask word of a memory access. ``unit-agu``
-  checks that such an element faults with cause 19.
-* No test is built to place 512 one-beat writes of a single strided store
-  in the store address queue. ``unit-mem`` reaches 510 in one store through
-  a random draw of its fixed seed.
-* The bandwidth of a copy loop and of consecutive stores that share a
-  32-byte block is not measured.
+* No passing top-level test poisons a mask word of a memory access,
+  because ``poison_mask`` fails (``doc/known_issues.rst`` section 1).
+  ``unit-agu`` checks that such an element faults with cause 19.
 * ``kernel_scatter_segment`` is checked against the model only and is not
   replayed on the unit.
 * Line, branch and cover-point coverage is measured by ``make coverage``,
