@@ -19,9 +19,11 @@ PNR_UNITS    := ncv_ras ncv_rob ncv_agu ncv_mem ncv_rename ncv_dispatch \
                 ncv_issue ncv_vrf ncv_perm ncv_ialu ncv_fpu
 
 # Units past 40,000 cells are laid out on a reduced configuration
-PNR_REDUCE_ncv_rob  := rob_entries:16
-PNR_REDUCE_ncv_ialu := lanes:1
-PNR_REDUCE_ncv_fpu  := lanes:1
+PNR_REDUCE_ncv_rob   := rob_entries:16
+PNR_REDUCE_ncv_agu   := tlb_entries:4 tlb_misses:1
+PNR_REDUCE_ncv_issue := queue_entries:2 stream_beats:2 sequencer_slots:2
+PNR_REDUCE_ncv_ialu  := lanes:1
+PNR_REDUCE_ncv_fpu   := lanes:1
 
 # The resource sharing pass had not finished after 30 minutes in ncv_mem,
 # after 40 minutes in ncv_perm and after 18 minutes in ncv_issue
