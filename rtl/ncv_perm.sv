@@ -41,6 +41,15 @@ module ncv_perm
   localparam int unsigned WrDepth = 2;
   localparam int unsigned CursorW = 7;
 
+  // A unit of fewer lanes builds each destination beat in passes of Lanes
+  // lane words, lowest lanes first
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned Passes = NumLanes / Lanes;
+  localparam int unsigned PassW = Passes > 1 ? $clog2(Passes) : 1;
+  localparam int unsigned ChunkBits = Lanes * LaneBits;
+  localparam int unsigned ChunkBytes = ChunkBits / 8;
+  localparam int unsigned MaskIndexW = $clog2(ChunkBits);
+
   typedef enum logic [4:0] {
     StIdle,
     StMask,
@@ -57,6 +66,14 @@ module ncv_perm
   } state_e;
 
   // --------------------------------------------------------------------------
+  // Configuration check
+  // --------------------------------------------------------------------------
+
+  if (Lanes == 0 || Lanes > NumLanes || NumLanes % Lanes != 0) begin : g_cfg_check
+    $error("ncv_perm: Cfg.lanes must divide the beat into whole passes");
+  end
+
+  // --------------------------------------------------------------------------
   // Sequencer state
   // --------------------------------------------------------------------------
 
@@ -69,6 +86,8 @@ module ncv_perm
   logic                         mask_last;
   beat_idx_t                    beat_q;
   beat_idx_t                    last_beat_q;
+  logic        [     PassW-1:0] pass_q;
+  logic                         last_pass;
   logic                         poison_q;
   fflags_t                      fflags_q;
 
@@ -219,11 +238,12 @@ module ncv_perm
   logic                  slide_step;
   logic                  cursor_hi_in;
   logic                  prime_read;
-  beat_t                 funnel_data;
-  logic  [BeatBytes-1:0] funnel_poison;
+  logic [ ChunkBits-1:0] funnel_data;
+  logic [ChunkBytes-1:0] funnel_poison;
 
   ncv_perm_slide #(
-      .CursorW(CursorW)
+      .CursorW(CursorW),
+      .Lanes  (Lanes)
   ) u_slide (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -231,8 +251,9 @@ module ncv_perm
       .cursor_i    (first_cursor),
       .shift_i     (first_shift),
       .prime_i     (state_q == StSlidePrime),
-      .step_i      (slide_step),
+      .step_i      (slide_step && last_pass),
       .last_beat_i (last_beat_q),
+      .pass_i      (pass_q),
       .src_valid_i (data_valid[PortSrc]),
       .src_i       (data[PortSrc]),
       .prime_read_o(prime_read),
@@ -245,16 +266,18 @@ module ncv_perm
   // Reductions
   // --------------------------------------------------------------------------
 
-  logic    red_idle;
-  logic    red_init_ready;
-  logic    red_src_ready;
-  logic    red_done;
-  eew_e    acc_eew;
-  beat_t   red_acc;
-  logic    red_poison;
-  fflags_t red_flags;
+  logic                    red_idle;
+  logic                    red_init_ready;
+  logic                    red_src_ready;
+  logic                    red_done;
+  eew_e                    acc_eew;
+  logic    [ChunkBits-1:0] red_acc;
+  logic                    red_poison;
+  fflags_t                 red_flags;
 
-  ncv_perm_red u_red (
+  ncv_perm_red #(
+      .Lanes(Lanes)
+  ) u_red (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .abort_i      (abort),
@@ -282,29 +305,36 @@ module ncv_perm
   // Mask instructions
   // --------------------------------------------------------------------------
 
-  beat_t            old_data;
-  lane_mask_t       old_poison;
-  beat_t            bits_data;
-  lane_mask_t       bits_poison;
-  logic             bits_consumed;
-  logic             bits_found;
-  logic       [8:0] bits_count;
-  logic             bits_first_valid;
-  logic       [7:0] bits_first_index;
+  beat_t                       old_data;
+  lane_mask_t                  old_poison;
+  logic       [ ChunkBits-1:0] old_chunk;
+  logic       [     Lanes-1:0] old_chunk_poison;
+  logic       [ ChunkBits-1:0] bits_data;
+  logic       [     Lanes-1:0] bits_poison;
+  logic                        bits_consumed;
+  logic                        bits_found;
+  logic       [  MaskIndexW:0] bits_count;
+  logic                        bits_first_valid;
+  logic       [MaskIndexW-1:0] bits_first_index;
 
-  assign old_data   = instr_q.vd_read ? data[PortOld].data : '1;
-  assign old_poison = instr_q.vd_read ? data[PortOld].poison : '0;
+  assign old_data         = instr_q.vd_read ? data[PortOld].data : '1;
+  assign old_poison       = instr_q.vd_read ? data[PortOld].poison : '0;
+  assign old_chunk        = old_data[32'(pass_q)*ChunkBits+:ChunkBits];
+  assign old_chunk_poison = old_poison[32'(pass_q)*Lanes+:Lanes];
 
-  ncv_perm_mask u_mask (
+  ncv_perm_mask #(
+      .Lanes(Lanes)
+  ) u_mask (
       .op_i             (op_q),
       .instr_i          (instr_q),
       .half_i           (beat_q[0]),
+      .pass_i           (pass_q),
       .src_i            (data[PortSrc].data),
       .src_poison_i     (data[PortSrc].poison),
       .mask_i           (mask_q),
       .mask_poison_i    (mask_poison_q),
-      .old_i            (old_data),
-      .old_poison_i     (old_poison),
+      .old_i            (old_chunk),
+      .old_poison_i     (old_chunk_poison),
       .found_i          (found_q),
       .data_o           (bits_data),
       .poison_o         (bits_poison),
@@ -315,16 +345,19 @@ module ncv_perm
       .first_index_o    (bits_first_index)
   );
 
-  logic  iota_src_pop;
-  logic  iota_src_poison;
-  beat_t iota_data;
-  vl_t   iota_count;
+  logic                 iota_src_pop;
+  logic                 iota_src_poison;
+  logic [ChunkBits-1:0] iota_data;
+  vl_t                  iota_count;
 
-  ncv_perm_iota u_iota (
+  ncv_perm_iota #(
+      .Lanes(Lanes)
+  ) u_iota (
       .op_i        (op_q),
       .instr_i     (instr_q),
       .beat_i      (beat_q),
       .last_beat_i (last_beat_q),
+      .pass_i      (pass_q),
       .mask_i      (mask_q),
       .src_i       (data[PortSrc]),
       .count_i     (count_q),
@@ -345,7 +378,9 @@ module ncv_perm
   logic        gather_done;
   logic        gather_poison;
 
-  ncv_perm_gather u_gather (
+  ncv_perm_gather #(
+      .Lanes(Lanes)
+  ) u_gather (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .abort_i      (abort),
@@ -376,13 +411,14 @@ module ncv_perm
   // Destination beat
   // --------------------------------------------------------------------------
 
-  dest_mode_e                  dest_mode;
-  vrf_wr_req_t                 dest_wr;
-  lane_mask_t                  out_poison;
-  logic        [BeatBytes-1:0] byte_prestart;
-  logic        [BeatBytes-1:0] byte_tail;
-  logic        [BeatBytes-1:0] byte_kept_low;
-  logic        [BeatBytes-1:0] byte_mask_poison;
+  dest_mode_e                   dest_mode;
+  vrf_wr_req_t                  dest_wr;
+  logic        [ ChunkBits-1:0] out_data;
+  logic        [     Lanes-1:0] out_poison;
+  logic        [ChunkBytes-1:0] byte_prestart;
+  logic        [ChunkBytes-1:0] byte_tail;
+  logic        [ChunkBytes-1:0] byte_kept_low;
+  logic        [ChunkBytes-1:0] byte_mask_poison;
 
   always_comb begin
     unique case (state_q)
@@ -395,26 +431,28 @@ module ncv_perm
     endcase
   end
 
-  ncv_perm_dest u_dest (
+  ncv_perm_dest #(
+      .Lanes(Lanes)
+  ) u_dest (
       .mode_i         (dest_mode),
       .op_i           (op_q),
       .instr_i        (instr_q),
       .beat_i         (beat_q),
-      .last_beat_i    (last_beat_q),
+      .pass_i         (pass_q),
       .mask_i         (mask_q),
       .mask_poison_i  (mask_poison_q),
       .acc_eew_i      (acc_eew),
       .funnel_data_i  (funnel_data),
       .funnel_poison_i(funnel_poison),
-      .old_data_i     (old_data),
-      .old_poison_i   (old_poison),
+      .old_data_i     (old_chunk),
+      .old_poison_i   (old_chunk_poison),
       .acc_i          (red_acc),
       .acc_poison_i   (red_poison),
       .bits_data_i    (bits_data),
       .bits_poison_i  (bits_poison),
       .iota_data_i    (iota_data),
       .iota_poison_i  (unit_poison_q || iota_src_poison),
-      .wr_o           (dest_wr),
+      .data_o         (out_data),
       .poison_o       (out_poison),
       .prestart_o     (byte_prestart),
       .tail_o         (byte_tail),
@@ -422,29 +460,98 @@ module ncv_perm
       .mask_poison_o  (byte_mask_poison)
   );
 
-  assign wr_entry = gather_active ? gather_wr : dest_wr;
-
   // --------------------------------------------------------------------------
   // Sequencing
   // --------------------------------------------------------------------------
 
+  // Each step below is one pass of the destination beat. The operands stay
+  // at the stream heads until the last pass, which alone needs room in the
+  // write queue.
   logic old_ready;
+  logic wr_room;
   logic vector_step;
   logic red_write_step;
   logic bits_step;
   logic iota_step;
 
+  assign last_pass = Passes == 1 || pass_q == PassW'(Passes - 1);
+  assign wr_room = wr_space || !last_pass;
   assign old_ready = !instr_q.vd_read || data_valid[PortOld];
-  assign slide_step     = (state_q == StSlide) && wr_space && old_ready &&
+  assign slide_step     = (state_q == StSlide) && wr_room && old_ready &&
                           (!cursor_hi_in || data_valid[PortSrc]);
-  assign vector_step = (state_q == StMoveToVector) && wr_space && old_ready;
-  assign red_write_step = (state_q == StRedWrite) && wr_space && old_ready;
+  assign vector_step = (state_q == StMoveToVector) && wr_room && old_ready;
+  assign red_write_step = (state_q == StRedWrite) && wr_room && old_ready;
   assign bits_step      = (state_q == StMaskBits) && data_valid[PortSrc] && old_ready &&
-                          (wr_space || !is_mask_dest);
-  assign iota_step      = (state_q == StIota) && wr_space && old_ready &&
+                          (wr_room || !is_mask_dest);
+  assign iota_step      = (state_q == StIota) && wr_room && old_ready &&
                           ((op_q != PermIota) || data_valid[PortSrc]);
-  assign wr_push = slide_step || vector_step || red_write_step || (bits_step && is_mask_dest) ||
-      iota_step || (gather_active && gather_wr_valid);
+  assign wr_push = (last_pass && (slide_step || vector_step || red_write_step ||
+                                  (bits_step && is_mask_dest) || iota_step)) ||
+      (gather_active && gather_wr_valid);
+
+  // --------------------------------------------------------------------------
+  // Destination beat
+  // --------------------------------------------------------------------------
+
+  beat_t      dest_data;
+  lane_mask_t dest_poison;
+
+  if (Passes == 1) begin : g_whole
+    assign pass_q      = '0;
+    assign dest_data   = out_data;
+    assign dest_poison = out_poison;
+  end else begin : g_passes
+    logic [             PassW-1:0] pass_count_q;
+    logic [BeatBits-ChunkBits-1:0] low_data_q;
+    logic [    NumLanes-Lanes-1:0] low_poison_q;
+    logic                          spread_q;
+    logic                          spread;
+    logic                          pass_step;
+
+    assign pass_step = slide_step || vector_step || red_write_step || bits_step || iota_step;
+
+    // A scan that consumes a poisoned lane poisons every lane of its beat,
+    // including the passes already taken
+    assign spread = spread_q ||
+        ((state_q == StMaskBits) && (op_q inside {PermMsbf, PermMsif, PermMsof}) && bits_consumed);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pass_count_q <= '0;
+        low_data_q   <= '0;
+        low_poison_q <= '0;
+        spread_q     <= 1'b0;
+      end else if (abort || (state_q == StIdle)) begin
+        pass_count_q <= '0;
+        spread_q <= 1'b0;
+      end else if (pass_step) begin
+        if (last_pass) begin
+          pass_count_q <= '0;
+          spread_q <= 1'b0;
+        end else begin
+          pass_count_q                                       <= pass_count_q + 1'b1;
+          spread_q                                           <= spread;
+          low_data_q[32'(pass_count_q)*ChunkBits+:ChunkBits] <= out_data;
+          low_poison_q[32'(pass_count_q)*Lanes+:Lanes]       <= out_poison;
+        end
+      end
+    end
+
+    assign pass_q      = pass_count_q;
+    assign dest_data   = {out_data, low_data_q};
+    assign dest_poison = {out_poison, low_poison_q} | {NumLanes{spread}};
+  end
+
+  always_comb begin
+    dest_wr.preg   = instr_q.vd_preg[beat_q[BeatIdxW-1:1]];
+    dest_wr.beat   = beat_q[0];
+    dest_wr.data   = dest_data;
+    dest_wr.poison = dest_poison;
+    dest_wr.rob_id = instr_q.rob_id;
+    dest_wr.last   = (beat_q == last_beat_q);
+  end
+
+  assign wr_entry = gather_active ? gather_wr : dest_wr;
 
   always_comb begin
     data_ready = '0;
@@ -452,23 +559,23 @@ module ncv_perm
       StMask: data_ready[PortSrc] = 1'b1;
       StSlidePrime: data_ready[PortSrc] = prime_read;
       StSlide: begin
-        data_ready[PortSrc] = slide_step && cursor_hi_in;
-        data_ready[PortOld] = slide_step && instr_q.vd_read;
+        data_ready[PortSrc] = slide_step && last_pass && cursor_hi_in;
+        data_ready[PortOld] = slide_step && last_pass && instr_q.vd_read;
       end
       StMoveToScalar: data_ready[PortSrc] = 1'b1;
-      StMoveToVector: data_ready[PortOld] = vector_step && instr_q.vd_read;
+      StMoveToVector: data_ready[PortOld] = vector_step && last_pass && instr_q.vd_read;
       StReduce: begin
         data_ready[PortSrc] = red_src_ready;
         data_ready[PortOld] = red_init_ready;
       end
-      StRedWrite: data_ready[PortOld] = red_write_step && instr_q.vd_read;
+      StRedWrite: data_ready[PortOld] = red_write_step && last_pass && instr_q.vd_read;
       StMaskBits: begin
-        data_ready[PortSrc] = bits_step;
-        data_ready[PortOld] = bits_step && instr_q.vd_read;
+        data_ready[PortSrc] = bits_step && last_pass;
+        data_ready[PortOld] = bits_step && last_pass && instr_q.vd_read;
       end
       StIota: begin
         data_ready[PortSrc] = iota_step && iota_src_pop;
-        data_ready[PortOld] = iota_step && instr_q.vd_read;
+        data_ready[PortOld] = iota_step && last_pass && instr_q.vd_read;
       end
       StGather: begin
         data_ready[PortSrc] = gather_src_ready;
@@ -570,9 +677,11 @@ module ncv_perm
               poison_q        <= poison_q || (|out_poison) ||
                                  (|(byte_mask_poison & ~byte_prestart & ~byte_kept_low &
                                     ~byte_tail));
-              beat_q <= beat_q + 1'b1;
-              if (beat_q == last_beat_q) begin
-                state_q <= StDone;
+              if (last_pass) begin
+                beat_q <= beat_q + 1'b1;
+                if (beat_q == last_beat_q) begin
+                  state_q <= StDone;
+                end
               end
             end
           end
@@ -589,9 +698,11 @@ module ncv_perm
           StMoveToVector: begin
             if (vector_step) begin
               poison_q <= poison_q || (|out_poison);
-              beat_q   <= beat_q + 1'b1;
-              if (beat_q == last_beat_q) begin
-                state_q <= StDone;
+              if (last_pass) begin
+                beat_q <= beat_q + 1'b1;
+                if (beat_q == last_beat_q) begin
+                  state_q <= StDone;
+                end
               end
             end
           end
@@ -608,9 +719,11 @@ module ncv_perm
           StRedWrite: begin
             if (red_write_step) begin
               poison_q <= poison_q || (|out_poison);
-              beat_q   <= beat_q + 1'b1;
-              if (beat_q == last_beat_q) begin
-                state_q <= StDone;
+              if (last_pass) begin
+                beat_q <= beat_q + 1'b1;
+                if (beat_q == last_beat_q) begin
+                  state_q <= StDone;
+                end
               end
             end
           end
@@ -621,12 +734,15 @@ module ncv_perm
               count_q  <= count_q + vl_t'(bits_count);
               poison_q <= poison_q || bits_consumed || (is_mask_dest && (|out_poison));
               if (bits_first_valid && !found_q) begin
-                first_q <= {beat_q[0], bits_first_index};
+                first_q <= (ElemW'(beat_q[0]) << $clog2(BeatBits)) |
+                    (ElemW'(pass_q) << MaskIndexW) | ElemW'(bits_first_index);
               end
-              beat_q <= beat_q + 1'b1;
-              if (beat_q == last_beat_q) begin
-                scalar_valid_q <= !is_mask_dest;
-                state_q        <= StDone;
+              if (last_pass) begin
+                beat_q <= beat_q + 1'b1;
+                if (beat_q == last_beat_q) begin
+                  scalar_valid_q <= !is_mask_dest;
+                  state_q        <= StDone;
+                end
               end
             end
           end
@@ -637,9 +753,11 @@ module ncv_perm
               unit_poison_q <= unit_poison_q || iota_src_poison;
               poison_q      <= poison_q || iota_src_poison || (|out_poison) ||
                                (|(byte_mask_poison & ~byte_prestart & ~byte_tail));
-              beat_q <= beat_q + 1'b1;
-              if (beat_q == last_beat_q) begin
-                state_q <= StDone;
+              if (last_pass) begin
+                beat_q <= beat_q + 1'b1;
+                if (beat_q == last_beat_q) begin
+                  state_q <= StDone;
+                end
               end
             end
           end
@@ -692,9 +810,13 @@ module ncv_perm
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The shared types follow NcvCfg, and only the lane count may differ
   initial begin
-    assert (Cfg == NcvCfg)
-    else $fatal(1, "ncv_perm supports the default configuration only");
+    ncv_cfg_t full_cfg;
+    full_cfg       = Cfg;
+    full_cfg.lanes = NumLanes;
+    assert (full_cfg == NcvCfg)
+    else $fatal(1, "ncv_perm: the shared types are sized for NcvCfg");
   end
 
   supported_op_a :
@@ -711,6 +833,9 @@ module ncv_perm
 
   write_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_push |-> wr_space);
+
+  pass_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StIdle) |-> pass_q == '0);
 
   wr_stable_a :
   assert property (

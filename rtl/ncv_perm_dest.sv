@@ -1,12 +1,19 @@
 // ============================================================================
 // ncv_perm_dest.sv
-// Destination beat element policies and byte select
+// Destination element policies and byte select for one pass
 // ============================================================================
 
 module ncv_perm_dest
   import ncv_pkg::*;
   import ncv_perm_pkg::*;
-(
+#(
+    parameter int unsigned Lanes      = NumLanes,
+    // Derived
+    parameter int unsigned Passes     = NumLanes / Lanes,
+    parameter int unsigned PassW      = Passes > 1 ? $clog2(Passes) : 1,
+    parameter int unsigned ChunkBits  = Lanes * LaneBits,
+    parameter int unsigned ChunkBytes = ChunkBits / 8
+) (
     input dest_mode_e                   mode_i,
     input perm_op_e                     op_i,
     // Instruction fields, some unused
@@ -14,35 +21,36 @@ module ncv_perm_dest
     input perm_instr_t                  instr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input beat_idx_t                    beat_i,
-    input beat_idx_t                    last_beat_i,
+    input logic        [     PassW-1:0] pass_i,
     input logic        [      Vlen-1:0] mask_i,
     input logic        [2*NumLanes-1:0] mask_poison_i,
     input eew_e                         acc_eew_i,
 
-    // Byte sources
-    input beat_t                      funnel_data_i,
-    input logic       [BeatBytes-1:0] funnel_poison_i,
-    input beat_t                      old_data_i,
-    input lane_mask_t                 old_poison_i,
-    input beat_t                      acc_i,
-    input logic                       acc_poison_i,
-    input beat_t                      bits_data_i,
-    input lane_mask_t                 bits_poison_i,
-    input beat_t                      iota_data_i,
-    input logic                       iota_poison_i,
+    // Byte sources, the bytes of this pass
+    input logic [ ChunkBits-1:0] funnel_data_i,
+    input logic [ChunkBytes-1:0] funnel_poison_i,
+    input logic [ ChunkBits-1:0] old_data_i,
+    input logic [     Lanes-1:0] old_poison_i,
+    input logic [ ChunkBits-1:0] acc_i,
+    input logic                  acc_poison_i,
+    input logic [ ChunkBits-1:0] bits_data_i,
+    input logic [     Lanes-1:0] bits_poison_i,
+    input logic [ ChunkBits-1:0] iota_data_i,
+    input logic                  iota_poison_i,
 
-    output vrf_wr_req_t wr_o,
-    output lane_mask_t  poison_o,
+    output logic [ChunkBits-1:0] data_o,
+    output logic [    Lanes-1:0] poison_o,
 
     // Element classes the sequencer needs for poison
-    output logic [BeatBytes-1:0] prestart_o,
-    output logic [BeatBytes-1:0] tail_o,
-    output logic [BeatBytes-1:0] kept_low_o,
-    output logic [BeatBytes-1:0] mask_poison_o
+    output logic [ChunkBytes-1:0] prestart_o,
+    output logic [ChunkBytes-1:0] tail_o,
+    output logic [ChunkBytes-1:0] kept_low_o,
+    output logic [ChunkBytes-1:0] mask_poison_o
 );
 
   localparam int unsigned ByteAddrW = BeatIdxW + $clog2(BeatBytes);
   localparam int unsigned LaneBytes = LaneBits / 8;
+  localparam int unsigned LaneIdxW = Lanes > 1 ? $clog2(Lanes) : 1;
 
   typedef enum logic [2:0] {
     SelFunnel,
@@ -70,18 +78,18 @@ module ncv_perm_dest
   // Element classification of the current destination beat
   // --------------------------------------------------------------------------
 
-  xlen_t                      scalar_value;
-  logic  [BeatBytes-1:0]      byte_active;
-  logic  [BeatBytes-1:0]      byte_prestart;
-  logic  [BeatBytes-1:0]      byte_tail;
-  logic  [BeatBytes-1:0]      byte_first_elem;
-  logic  [BeatBytes-1:0]      byte_last_body;
-  logic  [BeatBytes-1:0]      byte_below_offset;
-  logic  [BeatBytes-1:0]      byte_past_source;
-  logic  [BeatBytes-1:0]      byte_kept_low;
-  logic  [BeatBytes-1:0]      byte_mask_poison;
-  logic  [BeatBytes-1:0][3:0] byte_in_elem;
-  logic  [          3:0]      sew_bytes;
+  xlen_t                       scalar_value;
+  logic  [ChunkBytes-1:0]      byte_active;
+  logic  [ChunkBytes-1:0]      byte_prestart;
+  logic  [ChunkBytes-1:0]      byte_tail;
+  logic  [ChunkBytes-1:0]      byte_first_elem;
+  logic  [ChunkBytes-1:0]      byte_last_body;
+  logic  [ChunkBytes-1:0]      byte_below_offset;
+  logic  [ChunkBytes-1:0]      byte_past_source;
+  logic  [ChunkBytes-1:0]      byte_kept_low;
+  logic  [ChunkBytes-1:0]      byte_mask_poison;
+  logic  [ChunkBytes-1:0][3:0] byte_in_elem;
+  logic  [           3:0]      sew_bytes;
 
   assign sew_bytes = eew_bytes(instr_i.sew);
 
@@ -98,9 +106,11 @@ module ncv_perm_dest
   end
 
   always_comb begin
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      automatic logic [ByteAddrW-1:0] byte_addr = {beat_i, 5'(byte_idx)};
-      automatic vl_t                  elem = vl_t'(byte_addr) >> instr_i.sew;
+    for (int unsigned byte_idx = 0; byte_idx < ChunkBytes; byte_idx++) begin
+      automatic
+      logic [ByteAddrW-1:0]
+      byte_addr = {beat_i, 5'd0} | ByteAddrW'((32'(pass_i) * ChunkBytes) | byte_idx);
+      automatic vl_t elem = vl_t'(byte_addr) >> instr_i.sew;
       byte_in_elem[byte_idx]      = 4'(byte_idx) & (sew_bytes - 4'd1);
       byte_prestart[byte_idx]     = elem < vl_t'(instr_i.vstart);
       byte_tail[byte_idx]         = elem >= instr_i.vl;
@@ -117,13 +127,13 @@ module ncv_perm_dest
   // Destination beat
   // --------------------------------------------------------------------------
 
-  byte_sel_e [BeatBytes-1:0] byte_sel;
-  beat_t                     data;
-  logic      [BeatBytes-1:0] out_byte_poison;
+  byte_sel_e [ChunkBytes-1:0] byte_sel;
+  logic      [ ChunkBits-1:0] data;
+  logic      [ChunkBytes-1:0] out_byte_poison;
 
   always_comb begin
     automatic logic [3:0] acc_bytes = eew_bytes(acc_eew_i);
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+    for (int unsigned byte_idx = 0; byte_idx < ChunkBytes; byte_idx++) begin
       automatic byte_sel_e tail_sel = instr_i.vta ? SelOnes : SelOld;
       byte_sel[byte_idx] = SelOld;
 
@@ -169,7 +179,7 @@ module ncv_perm_dest
           end
         end
         DestReduce: begin
-          if ((beat_i == '0) && (5'(byte_idx) < 5'(acc_bytes))) begin
+          if ((beat_i == '0) && (pass_i == '0) && (5'(byte_idx) < 5'(acc_bytes))) begin
             byte_sel[byte_idx] = SelAccumulator;
           end else begin
             byte_sel[byte_idx] = tail_sel;
@@ -181,8 +191,8 @@ module ncv_perm_dest
   end
 
   always_comb begin
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      automatic logic [1:0] lane = 2'(byte_idx / LaneBytes);
+    for (int unsigned byte_idx = 0; byte_idx < ChunkBytes; byte_idx++) begin
+      automatic logic [LaneIdxW-1:0] lane = LaneIdxW'(byte_idx / LaneBytes);
       unique case (byte_sel[byte_idx])
         SelFunnel: begin
           data[8*byte_idx+:8] = funnel_data_i[8*byte_idx+:8];
@@ -220,24 +230,12 @@ module ncv_perm_dest
       endcase
     end
 
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
       poison_o[lane] = |out_byte_poison[lane*LaneBytes+:LaneBytes];
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Write request
-  // --------------------------------------------------------------------------
-
-  always_comb begin
-    wr_o.preg   = instr_i.vd_preg[beat_i[BeatIdxW-1:1]];
-    wr_o.beat   = beat_i[0];
-    wr_o.data   = data;
-    wr_o.poison = poison_o;
-    wr_o.rob_id = instr_i.rob_id;
-    wr_o.last   = (beat_i == last_beat_i);
-  end
-
+  assign data_o        = data;
   assign prestart_o    = byte_prestart;
   assign tail_o        = byte_tail;
   assign kept_low_o    = byte_kept_low;

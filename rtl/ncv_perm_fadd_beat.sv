@@ -1,35 +1,37 @@
 // ============================================================================
 // ncv_perm_fadd_beat.sv
-// Beat-wide FP64 or dual FP32 adder
+// Lane-wide FP64 or dual FP32 adders
 // ============================================================================
 
 module ncv_perm_fadd_beat
   import ncv_pkg::*;
   import ncv_perm_pkg::*;
-(
-    input  logic                      clk_i,
-    input  logic                      fp64_i,
-    input  fadd_op_e                  op_i,
-    input  logic     [           2:0] rm_i,
-    input  beat_t                     a_i,
-    input  logic     [2*NumLanes-1:0] a_present_i,
-    input  beat_t                     b_i,
-    input  logic     [2*NumLanes-1:0] b_present_i,
-    output beat_t                     result_o,
-    output logic     [2*NumLanes-1:0] present_o,
-    output fflags_t                   flags_o
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
+    input  logic                          clk_i,
+    input  logic                          fp64_i,
+    input  fadd_op_e                      op_i,
+    input  logic     [               2:0] rm_i,
+    input  logic     [Lanes*LaneBits-1:0] a_i,
+    input  logic     [       2*Lanes-1:0] a_present_i,
+    input  logic     [Lanes*LaneBits-1:0] b_i,
+    input  logic     [       2*Lanes-1:0] b_present_i,
+    output logic     [Lanes*LaneBits-1:0] result_o,
+    output logic     [       2*Lanes-1:0] present_o,
+    output fflags_t                       flags_o
 );
 
-  logic    [NumLanes-1:0][63:0]       double_result;
-  logic    [NumLanes-1:0]             double_present;
-  fflags_t [NumLanes-1:0]             double_flags;
-  logic    [NumLanes-1:0][ 1:0][31:0] single_result;
-  logic    [NumLanes-1:0][ 1:0]       single_present;
-  fflags_t [NumLanes-1:0][ 1:0]       single_flags;
+  logic    [Lanes-1:0][63:0]       double_result;
+  logic    [Lanes-1:0]             double_present;
+  fflags_t [Lanes-1:0]             double_flags;
+  logic    [Lanes-1:0][ 1:0][31:0] single_result;
+  logic    [Lanes-1:0][ 1:0]       single_present;
+  fflags_t [Lanes-1:0][ 1:0]       single_flags;
 
   // Each format's adders see present operands only in their own mode, so the
   // idle format raises no flag
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     ncv_perm_fadd #(
         .ExpW(11),
         .ManW(52)
@@ -74,7 +76,7 @@ module ncv_perm_fadd_beat
 
   always_comb begin
     flags_o = '0;
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
       if (fp64_pipe_q[1]) begin
         result_o[64*lane+:64] = double_result[lane];
         present_o[2*lane+:2]  = {2{double_present[lane]}};

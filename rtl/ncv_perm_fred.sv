@@ -6,7 +6,9 @@
 module ncv_perm_fred
   import ncv_pkg::*;
   import ncv_perm_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
@@ -37,6 +39,12 @@ module ncv_perm_fred
 
   localparam int unsigned Slots = 4;
   localparam int unsigned Words = 2 * NumLanes;
+
+  // A narrower adder takes each beat operation in passes of Lanes lane words
+  localparam int unsigned Passes = NumLanes / Lanes;
+  localparam int unsigned PassW = Passes > 1 ? $clog2(Passes) : 1;
+  localparam int unsigned ChunkBits = Lanes * LaneBits;
+  localparam int unsigned ChunkWords = 2 * Lanes;
 
   typedef logic [Words-1:0] present_t;
 
@@ -194,27 +202,35 @@ module ncv_perm_fred
   // Partial sums and the adder
   // --------------------------------------------------------------------------
 
-  beat_t    [Slots-1:0]      partial_q;
-  present_t [Slots-1:0]      partial_present_q;
-  logic     [      1:0]      pipe_valid_q;
-  logic     [      1:0][1:0] pipe_slot_q;
-  logic                      in_flight;
-  logic                      issue;
-  logic     [      1:0]      issue_slot;
-  beat_t                     issue_a;
-  present_t                  issue_a_present;
-  beat_t                     issue_b;
-  present_t                  issue_b_present;
-  beat_t                     sum;
-  present_t                  sum_present;
-  fflags_t                   sum_flags;
+  beat_t    [     Slots-1:0]            partial_q;
+  present_t [     Slots-1:0]            partial_present_q;
+  logic     [           1:0]            pipe_valid_q;
+  logic     [           1:0][      1:0] pipe_slot_q;
+  logic                                 in_flight;
+  logic                                 issue;
+  logic     [           1:0]            issue_slot;
+  beat_t                                issue_a;
+  present_t                             issue_a_present;
+  beat_t                                issue_b;
+  present_t                             issue_b_present;
+  logic     [ ChunkBits-1:0]            sum;
+  logic     [ChunkWords-1:0]            sum_present;
+  fflags_t                              sum_flags;
 
-  logic                      fold_issue;
+  logic                                 fold_issue;
+
+  // Pass of the beat operation at the adder input, and of each pipe stage
+  logic     [     PassW-1:0]            issue_pass;
+  logic                                 issue_last;
+  logic                                 continuing;
+  logic     [           1:0][PassW-1:0] pipe_pass_q;
 
   assign in_flight  = operand_valid_q || (|pipe_valid_q);
+  assign issue_last = issue && (Passes == 1 || issue_pass == PassW'(Passes - 1));
+  assign continuing = (issue_pass != '0);
 
   // The last source group still in the operand register issues first
-  assign fold_issue = (state_q == FredFold) && !operand_valid_q && issue;
+  assign fold_issue = (state_q == FredFold) && !operand_valid_q && issue_last;
 
   // Source group, or the fold step when no group waits. Words past the
   // half being folded are dropped, so that their adds raise no flag.
@@ -233,7 +249,7 @@ module ncv_perm_fred
       issue_a    = partial_q[0];
       issue_b    = partial_q[1];
       unique case (fold_q)
-        FoldPair01: issue = !in_flight;
+        FoldPair01: issue = continuing || !in_flight;
         FoldPair23: begin
           issue      = 1'b1;
           issue_slot = 2'd2;
@@ -241,16 +257,16 @@ module ncv_perm_fred
           issue_b    = partial_q[3];
         end
         FoldSlots: begin
-          issue   = !in_flight;
+          issue   = continuing || !in_flight;
           issue_b = partial_q[2];
         end
         FoldFinal: begin
-          issue   = !in_flight;
+          issue   = continuing || !in_flight;
           issue_a = BeatBits'(init_i);
           keep    = word0;
         end
         default: begin
-          issue = !in_flight;
+          issue = continuing || !in_flight;
           shift = (fold_q == FoldLane128) ? 128 : (fold_q == FoldLane64) ? 64 : 32;
           keep  = present_t'((1 << (shift / 32)) - 1);
         end
@@ -271,15 +287,17 @@ module ncv_perm_fred
     end
   end
 
-  ncv_perm_fadd_beat u_adder (
+  ncv_perm_fadd_beat #(
+      .Lanes(Lanes)
+  ) u_adder (
       .clk_i      (clk_i),
       .fp64_i     (fp64),
       .op_i       (fadd_op),
       .rm_i       (frm_i),
-      .a_i        (issue_a),
-      .a_present_i(issue_a_present),
-      .b_i        (issue_b),
-      .b_present_i(issue_b_present),
+      .a_i        (issue_a[32'(issue_pass)*ChunkBits+:ChunkBits]),
+      .a_present_i(issue_a_present[32'(issue_pass)*ChunkWords+:ChunkWords]),
+      .b_i        (issue_b[32'(issue_pass)*ChunkBits+:ChunkBits]),
+      .b_present_i(issue_b_present[32'(issue_pass)*ChunkWords+:ChunkWords]),
       .result_o   (sum),
       .present_o  (sum_present),
       .flags_o    (sum_flags)
@@ -294,13 +312,14 @@ module ncv_perm_fred
 
   assign last_beat = (beat_q == last_beat_i);
 
+  // The operand register takes the next group with the last pass of the one it holds
   always_comb begin
     operand_load = 1'b0;
     beat_pop     = 1'b0;
     unique case (state_q)
       FredAccumulate: begin
-        operand_load = src_valid_i;
-        beat_pop     = src_valid_i && (!widening || half_q);
+        operand_load = src_valid_i && (!operand_valid_q || issue_last);
+        beat_pop     = operand_load && (!widening || half_q);
       end
       FredOrdered: begin
         operand_load = src_valid_i && !in_flight && pick_valid;
@@ -338,12 +357,13 @@ module ncv_perm_fred
       pipe_valid_q <= {pipe_valid_q[0], issue};
       pipe_slot_q  <= {pipe_slot_q[0], issue_slot};
       if (pipe_valid_q[1]) begin
-        partial_q[pipe_slot_q[1]]         <= sum;
-        partial_present_q[pipe_slot_q[1]] <= sum_present;
-        flags_o                           <= flags_o | sum_flags;
+        partial_q[pipe_slot_q[1]][32'(pipe_pass_q[1])*ChunkBits+:ChunkBits] <= sum;
+        partial_present_q[pipe_slot_q[1]][32'(pipe_pass_q[1])*ChunkWords+:ChunkWords] <=
+            sum_present;
+        flags_o <= flags_o | sum_flags;
       end
 
-      operand_valid_q <= operand_load;
+      operand_valid_q <= operand_load || (operand_valid_q && !issue_last);
       if (operand_load) begin
         operand_data_q    <= operand_data;
         operand_present_q <= operand_present;
@@ -422,6 +442,31 @@ module ncv_perm_fred
     end
   end
 
+  if (Passes == 1) begin : g_whole
+    assign issue_pass  = '0;
+    assign pipe_pass_q = '0;
+  end else begin : g_passes
+    logic [PassW-1:0] pass_q;
+    logic [1:0][PassW-1:0] pass_pipe_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pass_q      <= '0;
+        pass_pipe_q <= '0;
+      end else if (abort_i) begin
+        pass_q <= '0;
+      end else begin
+        pass_pipe_q <= {pass_pipe_q[0], pass_q};
+        if (issue) begin
+          pass_q <= issue_last ? '0 : pass_q + 1'b1;
+        end
+      end
+    end
+
+    assign issue_pass  = pass_q;
+    assign pipe_pass_q = pass_pipe_q;
+  end
+
   assign idle_o   = (state_q == FredIdle);
   assign done_o   = (state_q == FredDone);
   assign result_o = fp64 ? partial_q[0][63:0] : {32'd0, partial_q[0][31:0]};
@@ -435,9 +480,9 @@ module ncv_perm_fred
   slot_free_a :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    issue && !fold_issue |->
-        !(pipe_valid_q[0] && pipe_slot_q[0] == issue_slot) &&
-        !(pipe_valid_q[1] && pipe_slot_q[1] == issue_slot)
+    issue && !((state_q == FredFold) && !operand_valid_q) |->
+        !(pipe_valid_q[0] && pipe_slot_q[0] == issue_slot && pipe_pass_q[0] == issue_pass) &&
+        !(pipe_valid_q[1] && pipe_slot_q[1] == issue_slot && pipe_pass_q[1] == issue_pass)
   );
 
   start_idle_a :
@@ -446,8 +491,11 @@ module ncv_perm_fred
   fold_pair_a :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    (state_q == FredFold) && (fold_q == FoldPair23) |-> fold_issue
+    (state_q == FredFold) && (fold_q == FoldPair23) |-> issue && !operand_valid_q
   );
+
+  pass_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) continuing |-> issue);
 `endif
 
 endmodule

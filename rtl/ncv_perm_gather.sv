@@ -6,7 +6,9 @@
 module ncv_perm_gather
   import ncv_pkg::*;
   import ncv_perm_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
@@ -47,6 +49,7 @@ module ncv_perm_gather
   localparam int unsigned OffsetW = $clog2(BeatBytes);
   localparam int unsigned PosW = $clog2(MaxBeatElems);
   localparam int unsigned InfoDepth = 8;
+  localparam int unsigned ChunkBytes = Lanes * LaneBits / 8;
 
   typedef enum logic [1:0] {
     KindRead,
@@ -242,37 +245,46 @@ module ncv_perm_gather
   // Element placement
   // --------------------------------------------------------------------------
 
-  beat_t                          asm_q;
-  logic      [BeatBytes-1:0]      asm_poison_q;
-  logic                           loaded_q;
-  beat_idx_t                      out_beat_q;
-  logic                           out_done_q;
-  logic                           out_poison_q;
+  beat_t                             asm_q;
+  logic      [   BeatBytes-1:0]      asm_poison_q;
+  logic                              loaded_q;
+  beat_idx_t                         out_beat_q;
+  logic                              out_done_q;
+  logic                              out_poison_q;
 
-  // Source element bytes lined up at their destination position
-  logic      [BeatBytes-1:0][5:0] xbar_index;
-  beat_t                          xbar_data;
-  logic      [BeatBytes-1:0]      xbar_poison;
-  logic      [  OffsetW-1:0]      place_offset;
-  logic      [     PosW-1:0]      place_pos;
+  // Source element bytes lined up at their destination position. The
+  // pattern repeats with the element size, so a narrower crossbar is
+  // copied across the beat.
+  logic      [  ChunkBytes-1:0][5:0] xbar_index;
+  logic      [8*ChunkBytes-1:0]      xbar_chunk;
+  logic      [  ChunkBytes-1:0]      xbar_chunk_poison;
+  beat_t                             xbar_data;
+  logic      [   BeatBytes-1:0]      xbar_poison;
+  logic      [     OffsetW-1:0]      place_offset;
+  logic      [        PosW-1:0]      place_pos;
 
   always_comb begin
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+    for (int unsigned byte_idx = 0; byte_idx < ChunkBytes; byte_idx++) begin
       automatic logic [OffsetW-1:0] byte_in_elem = OffsetW'(byte_idx) & OffsetW'(sew_bytes - 4'd1);
       xbar_index[byte_idx] = {1'b0, place_offset | byte_in_elem};
     end
   end
 
-  ncv_perm_xbar u_xbar (
+  ncv_perm_xbar #(
+      .OutBytes(ChunkBytes)
+  ) u_xbar (
       .low_i        (src_i.data),
       .low_poison_i (src_i.poison),
       .high_i       ('0),
       .high_poison_i('0),
       .index_i      (xbar_index),
       .zero_i       ('0),
-      .data_o       (xbar_data),
-      .poison_o     (xbar_poison)
+      .data_o       (xbar_chunk),
+      .poison_o     (xbar_chunk_poison)
   );
+
+  assign xbar_data   = {(BeatBytes / ChunkBytes) {xbar_chunk}};
+  assign xbar_poison = {(BeatBytes / ChunkBytes) {xbar_chunk_poison}};
 
   // Base of a destination beat: the old value, with ones in an agnostic tail
   beat_t                      old_beat;

@@ -1,29 +1,37 @@
 // ============================================================================
 // ncv_perm_iota.sv
-// viota and vid values for one beat
+// viota and vid values for one pass
 // ============================================================================
 
 module ncv_perm_iota
   import ncv_pkg::*;
   import ncv_perm_pkg::*;
-(
-    input  perm_op_e               op_i,
+#(
+    parameter int unsigned Lanes      = NumLanes,
+    // Derived
+    parameter int unsigned Passes     = NumLanes / Lanes,
+    parameter int unsigned PassW      = Passes > 1 ? $clog2(Passes) : 1,
+    parameter int unsigned ChunkBytes = Lanes * LaneBits / 8
+) (
+    input  perm_op_e                       op_i,
     // Instruction fields, some unused
     /* verilator lint_off UNUSEDSIGNAL */
-    input  perm_instr_t            instr_i,
+    input  perm_instr_t                    instr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  beat_idx_t              beat_i,
-    input  beat_idx_t              last_beat_i,
-    input  logic        [Vlen-1:0] mask_i,
-    input  vrf_rd_rsp_t            src_i,
-    input  vl_t                    count_i,
-    output logic                   src_pop_o,
-    output logic                   src_poison_o,
-    output beat_t                  data_o,
-    output vl_t                    count_o
+    input  beat_idx_t                      beat_i,
+    input  beat_idx_t                      last_beat_i,
+    input  logic        [       PassW-1:0] pass_i,
+    input  logic        [        Vlen-1:0] mask_i,
+    input  vrf_rd_rsp_t                    src_i,
+    input  vl_t                            count_i,
+    output logic                           src_pop_o,
+    output logic                           src_poison_o,
+    output logic        [8*ChunkBytes-1:0] data_o,
+    output vl_t                            count_o
 );
 
-  localparam int unsigned Slots = MaxBeatElems;
+  // One slot per element of the pass at SEW 8
+  localparam int unsigned Slots = ChunkBytes;
   localparam int unsigned SlotsLog = $clog2(Slots);
 
   // --------------------------------------------------------------------------
@@ -33,6 +41,8 @@ module ncv_perm_iota
   // Element g * E of viota.m sits at bit g * E of the mask, and E source
   // bits are taken from the mask beat at the head of the stream.
   logic             index;
+  logic             last_pass;
+  vl_t              chunk_index;
   vl_t              first_elem;
   logic [      7:0] bit_offset;
   logic [Slots-1:0] bits;
@@ -41,13 +51,16 @@ module ncv_perm_iota
 
   always_comb begin
     index = (op_i == PermId);
-    first_elem = vl_t'(beat_i) << (3'd5 - 3'(instr_i.sew));
+    last_pass = Passes == 1 || pass_i == PassW'(Passes - 1);
+    chunk_index = (vl_t'(beat_i) * vl_t'(Passes)) | vl_t'(pass_i);
+    first_elem = chunk_index << (3'(SlotsLog) - 3'(instr_i.sew));
     bit_offset = first_elem[7:0];
     bits = Slots'(src_i.data >> bit_offset);
     active = instr_i.masked ? Slots'(mask_i >> first_elem) : '1;
     src_used = (op_i == PermIota) && (first_elem < instr_i.vl);
     src_pop_o    = (op_i == PermIota) &&
-                   ((8'(bit_offset + (8'd32 >> instr_i.sew)) == 8'd0) || (beat_i == last_beat_i));
+                   ((8'(bit_offset + (8'(Slots) >> instr_i.sew)) == 8'd0) ||
+                    ((beat_i == last_beat_i) && last_pass));
     src_poison_o = src_used && src_i.poison[bit_offset[7:6]];
   end
 
@@ -69,7 +82,7 @@ module ncv_perm_iota
   // Exclusive prefix sum
   // --------------------------------------------------------------------------
 
-  // Kogge-Stone over 32 slots, five adder levels
+  // Kogge-Stone over the slots, one adder level per doubling
   logic [Slots-1:0][SlotsLog:0] inclusive;
   logic [Slots-1:0][SlotsLog:0] stage;
   vl_t  [Slots-1:0]             value;
@@ -110,22 +123,22 @@ module ncv_perm_iota
     data_o = '0;
     unique case (instr_i.sew)
       Ew8: begin
-        for (int unsigned slot = 0; slot < BeatBytes; slot++) begin
+        for (int unsigned slot = 0; slot < Slots; slot++) begin
           data_o[8*slot+:8] = value[slot][7:0];
         end
       end
       Ew16: begin
-        for (int unsigned slot = 0; slot < BeatBytes / 2; slot++) begin
+        for (int unsigned slot = 0; slot < Slots / 2; slot++) begin
           data_o[16*slot+:16] = 16'(value[slot]);
         end
       end
       Ew32: begin
-        for (int unsigned slot = 0; slot < BeatBytes / 4; slot++) begin
+        for (int unsigned slot = 0; slot < Slots / 4; slot++) begin
           data_o[32*slot+:32] = 32'(value[slot]);
         end
       end
       default: begin
-        for (int unsigned slot = 0; slot < BeatBytes / 8; slot++) begin
+        for (int unsigned slot = 0; slot < Slots / 8; slot++) begin
           data_o[64*slot+:64] = 64'(value[slot]);
         end
       end

@@ -6,7 +6,11 @@
 module ncv_perm_red
   import ncv_pkg::*;
   import ncv_perm_pkg::*;
-(
+#(
+    parameter int unsigned Lanes     = NumLanes,
+    // Derived
+    parameter int unsigned ChunkBits = Lanes * LaneBits
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
@@ -29,14 +33,18 @@ module ncv_perm_red
     output logic        src_ready_o,
     input  vrf_rd_rsp_t src_i,
 
-    // Result, held until the next start
-    output logic    idle_o,
-    output logic    done_o,
-    output eew_e    acc_eew_o,
-    output beat_t   acc_o,
-    output logic    poison_o,
-    output fflags_t flags_o
+    // Result in the low element, held until the next start
+    output logic                    idle_o,
+    output logic                    done_o,
+    output eew_e                    acc_eew_o,
+    output logic    [ChunkBits-1:0] acc_o,
+    output logic                    poison_o,
+    output fflags_t                 flags_o
 );
+
+  localparam int unsigned Passes = NumLanes / Lanes;
+  localparam int unsigned PassW = Passes > 1 ? $clog2(Passes) : 1;
+  localparam int unsigned ChunkBytesLog = $clog2(ChunkBits / 8);
 
   typedef enum logic [2:0] {
     RedIdle,
@@ -48,17 +56,18 @@ module ncv_perm_red
     RedDone
   } red_state_e;
 
-  red_state_e       state_q;
-  beat_t            acc_q;
-  beat_t            init_q;
-  beat_idx_t        beat_q;
-  logic             half_q;
-  logic       [2:0] fold_q;
-  logic             poison_q;
-  fflags_t          flags_q;
+  red_state_e                 state_q;
+  logic       [ChunkBits-1:0] acc_q;
+  logic       [ChunkBits-1:0] init_q;
+  beat_idx_t                  beat_q;
+  logic                       half_q;
+  logic       [    PassW-1:0] pass_q;
+  logic       [          2:0] fold_q;
+  logic                       poison_q;
+  fflags_t                    flags_q;
 
-  logic             fp;
-  logic             widening;
+  logic                       fp;
+  logic                       widening;
 
   assign fp       = op_i inside {PermFredusum, PermFredosum, PermFredmin, PermFredmax,
                                  PermFwredusum, PermFwredosum};
@@ -68,16 +77,19 @@ module ncv_perm_red
   // Integer datapath
   // --------------------------------------------------------------------------
 
-  eew_e                  acc_eew;
-  logic  [BeatBytes-1:0] element_poison;
-  beat_t                 identity;
-  beat_t                 alu_result;
+  eew_e                   acc_eew;
+  logic [ChunkBits/8-1:0] element_poison;
+  logic [  ChunkBits-1:0] identity;
+  logic [  ChunkBits-1:0] alu_result;
 
-  ncv_perm_reduce u_reduce (
+  ncv_perm_reduce #(
+      .Lanes(Lanes)
+  ) u_reduce (
       .op_i         (op_i),
       .sew_i        (instr_i.sew),
       .beat_i       (beat_q),
       .half_i       (half_q),
+      .pass_i       (pass_q),
       .vl_i         (instr_i.vl),
       .masked_i     (instr_i.masked),
       .mask_i       (mask_i),
@@ -105,7 +117,9 @@ module ncv_perm_red
   fflags_t        fred_flags;
   logic           fred_poison;
 
-  ncv_perm_fred u_fred (
+  ncv_perm_fred #(
+      .Lanes(Lanes)
+  ) u_fred (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .abort_i      (abort_i),
@@ -134,13 +148,22 @@ module ncv_perm_red
   // --------------------------------------------------------------------------
 
   logic accumulate_step;
+  logic last_pass;
+  logic fold_needed;
+  logic fold_last;
 
   assign accumulate_step = (state_q == RedAccumulate) && src_valid_i;
   assign init_ready_o = (state_q == RedInit);
+  assign last_pass = Passes == 1 || pass_q == PassW'(Passes - 1);
+
+  // Halving steps down to one accumulator element, none when the
+  // accumulator already holds a single element
+  assign fold_needed = (32'(acc_eew) < ChunkBytesLog);
+  assign fold_last = (32'(fold_q) == ChunkBytesLog - 1 - 32'(acc_eew));
 
   always_comb begin
     unique case (state_q)
-      RedAccumulate: src_ready_o = accumulate_step && (!widening || half_q);
+      RedAccumulate: src_ready_o = accumulate_step && last_pass && (!widening || half_q);
       RedFp:         src_ready_o = fred_src_ready;
       default:       src_ready_o = 1'b0;
     endcase
@@ -153,17 +176,20 @@ module ncv_perm_red
       init_q   <= '0;
       beat_q   <= '0;
       half_q   <= 1'b0;
+      pass_q   <= '0;
       fold_q   <= '0;
       poison_q <= 1'b0;
       flags_q  <= '0;
     end else if (abort_i) begin
       state_q <= RedIdle;
+      pass_q  <= '0;
     end else begin
       unique case (state_q)
         RedIdle: begin
           if (start_i) begin
             beat_q   <= '0;
             half_q   <= 1'b0;
+            pass_q   <= '0;
             fold_q   <= '0;
             poison_q <= 1'b0;
             flags_q  <= '0;
@@ -173,7 +199,7 @@ module ncv_perm_red
 
         RedInit: begin
           if (init_valid_i) begin
-            init_q   <= init_i.data;
+            init_q   <= init_i.data[ChunkBits-1:0];
             poison_q <= init_i.poison[0];
             acc_q    <= identity;
             state_q  <= fp ? RedFp : RedAccumulate;
@@ -184,12 +210,17 @@ module ncv_perm_red
           if (accumulate_step) begin
             acc_q    <= alu_result;
             poison_q <= poison_q || (|element_poison);
-            half_q   <= widening && !half_q;
-            if (!widening || half_q) begin
-              beat_q <= beat_q + 1'b1;
-              if (beat_q == last_beat_i) begin
-                fold_q  <= '0;
-                state_q <= RedFold;
+            if (!last_pass) begin
+              pass_q <= pass_q + 1'b1;
+            end else begin
+              pass_q <= '0;
+              half_q <= widening && !half_q;
+              if (!widening || half_q) begin
+                beat_q <= beat_q + 1'b1;
+                if (beat_q == last_beat_i) begin
+                  fold_q  <= '0;
+                  state_q <= fold_needed ? RedFold : RedFinal;
+                end
               end
             end
           end
@@ -198,7 +229,7 @@ module ncv_perm_red
         RedFold: begin
           acc_q  <= alu_result;
           fold_q <= fold_q + 3'd1;
-          if (fold_q == 3'(4 - 32'(acc_eew))) begin
+          if (fold_last) begin
             state_q <= RedFinal;
           end
         end
@@ -210,7 +241,7 @@ module ncv_perm_red
 
         RedFp: begin
           if (fred_done) begin
-            acc_q    <= beat_t'(fred_result);
+            acc_q    <= ChunkBits'(fred_result);
             poison_q <= poison_q || fred_poison;
             flags_q  <= fred_flags;
             state_q  <= RedDone;

@@ -5,16 +5,22 @@
 
 module ncv_perm_redalu
   import ncv_pkg::*;
-(
-    input  beat_t    a_i,
-    input  beat_t    b_i,
-    input  eew_e     eew_i,
-    input  perm_op_e op_i,
-    output beat_t    result_o
+#(
+    parameter int unsigned Lanes = NumLanes,
+    // Derived
+    parameter int unsigned Width = Lanes * LaneBits
+) (
+    input  logic     [Width-1:0] a_i,
+    input  logic     [Width-1:0] b_i,
+    input  eew_e                 eew_i,
+    input  perm_op_e             op_i,
+    output logic     [Width-1:0] result_o
 );
 
   localparam int unsigned LaneBytes = LaneBits / 8;
   localparam int unsigned GuardW = LaneBytes * 9;
+  localparam int unsigned Bytes = Width / 8;
+  localparam int unsigned ByteIdxW = $clog2(Bytes);
 
   logic       subtract;
   logic       take_min;
@@ -57,19 +63,19 @@ module ncv_perm_redalu
   // for an add and (1, 1) for a subtract, which kills the carry or forces
   // the next element's +1, and the guard's sum bit keeps the element's
   // carry out.
-  logic  [ NumLanes-1:0][GuardW-1:0] guard_a;
-  logic  [ NumLanes-1:0][GuardW-1:0] guard_b;
-  logic  [ NumLanes-1:0][GuardW-1:0] guard_sum;
-  beat_t                             sum;
-  logic  [BeatBytes-1:0]             byte_carry;
-  logic  [BeatBytes-1:0]             boundary;
+  logic [Lanes-1:0][GuardW-1:0] guard_a;
+  logic [Lanes-1:0][GuardW-1:0] guard_b;
+  logic [Lanes-1:0][GuardW-1:0] guard_sum;
+  logic [Width-1:0]             sum;
+  logic [Bytes-1:0]             byte_carry;
+  logic [Bytes-1:0]             boundary;
 
   always_comb begin
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+    for (int unsigned byte_idx = 0; byte_idx < Bytes; byte_idx++) begin
       boundary[byte_idx] = ((4'(byte_idx + 1) & (elem_bytes - 4'd1)) == 4'd0);
     end
 
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
       for (int unsigned byte_idx = 0; byte_idx < LaneBytes; byte_idx++) begin
         automatic int unsigned flat = lane * LaneBytes + byte_idx;
         automatic logic [7:0] a_byte = a_i[8*flat+:8];
@@ -91,11 +97,11 @@ module ncv_perm_redalu
   // Compare and select
   // --------------------------------------------------------------------------
 
-  logic [BeatBytes-1:0] elem_a_less;
-  logic [BeatBytes-1:0] pick_a;
+  logic [Bytes-1:0] elem_a_less;
+  logic [Bytes-1:0] pick_a;
 
   always_comb begin
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+    for (int unsigned byte_idx = 0; byte_idx < Bytes; byte_idx++) begin
       automatic logic sign_a = a_i[8*byte_idx+7];
       automatic logic sign_b = b_i[8*byte_idx+7];
       automatic logic sign_diff = sum[8*byte_idx+7];
@@ -107,14 +113,16 @@ module ncv_perm_redalu
     end
 
     // Every byte follows the decision made at its element's top byte
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
-      automatic logic [4:0] top = 5'(byte_idx) | (5'(elem_bytes) - 5'd1);
+    for (int unsigned byte_idx = 0; byte_idx < Bytes; byte_idx++) begin
+      automatic
+      logic [ByteIdxW-1:0]
+      top = ByteIdxW'(byte_idx) | (ByteIdxW'(elem_bytes) - ByteIdxW'(1));
       pick_a[byte_idx] = take_min ? elem_a_less[top] : !elem_a_less[top];
     end
   end
 
   always_comb begin
-    for (int unsigned byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+    for (int unsigned byte_idx = 0; byte_idx < Bytes; byte_idx++) begin
       unique case (op_i)
         PermRedand: result_o[8*byte_idx+:8] = a_i[8*byte_idx+:8] & b_i[8*byte_idx+:8];
         PermRedor:  result_o[8*byte_idx+:8] = a_i[8*byte_idx+:8] | b_i[8*byte_idx+:8];

@@ -7,15 +7,17 @@
 // with its lane poison, or zero when zero_i[j] is set.
 module ncv_perm_xbar
   import ncv_pkg::*;
-(
-    input  beat_t                           low_i,
-    input  lane_mask_t                      low_poison_i,
-    input  beat_t                           high_i,
-    input  lane_mask_t                      high_poison_i,
-    input  logic       [BeatBytes-1:0][5:0] index_i,
-    input  logic       [BeatBytes-1:0]      zero_i,
-    output beat_t                           data_o,
-    output logic       [BeatBytes-1:0]      poison_o
+#(
+    parameter int unsigned OutBytes = BeatBytes
+) (
+    input  beat_t                            low_i,
+    input  lane_mask_t                       low_poison_i,
+    input  beat_t                            high_i,
+    input  lane_mask_t                       high_poison_i,
+    input  logic       [  OutBytes-1:0][5:0] index_i,
+    input  logic       [  OutBytes-1:0]      zero_i,
+    output logic       [8*OutBytes-1:0]      data_o,
+    output logic       [  OutBytes-1:0]      poison_o
 );
 
   localparam int unsigned PairBytes = 2 * BeatBytes;
@@ -34,7 +36,7 @@ module ncv_perm_xbar
   end
 
   always_comb begin
-    for (int unsigned out_idx = 0; out_idx < BeatBytes; out_idx++) begin
+    for (int unsigned out_idx = 0; out_idx < OutBytes; out_idx++) begin
       if (zero_i[out_idx]) begin
         data_o[8*out_idx+:8] = 8'h00;
         poison_o[out_idx]    = 1'b0;
