@@ -26,6 +26,11 @@ VERILATOR_FLAGS := --binary --timing -j $(JOBS) --assert -Wall -Wno-fatal -Wno-U
 SIM      := $(PERM_BUILD)/Vperm_tb
 FADD_SIM := $(PERM_BUILD)/fadd/Vfadd_tb
 
+# REDUCED_LANES sets Cfg.lanes of the reduced unit built for layout, which
+# runs the same sequences after the full one
+REDUCED_LANES ?= 1
+REDUCED_SIM   := $(PERM_BUILD)/lanes$(REDUCED_LANES)/Vperm_tb
+
 # Each run is seeded, so a failure is reproduced by its plusargs
 RUN_mask        := +ops=mask +seed=1 +count=2000
 RUN_gather      := +ops=gather +seed=2 +count=2000
@@ -40,14 +45,19 @@ RUN_fredslow    := +ops=fred +seed=10 +cases=$(CASES) +grant=20 +ready=30 +flush
 
 RUNS := mask gather slide reduce flush gatherflush slow fullrate fred fredslow
 
-.PHONY: test build run-fadd $(addprefix run-,$(RUNS))
+.PHONY: test test-reduced build run-fadd $(addprefix run-,$(RUNS)) $(addprefix run-reduced-,$(RUNS))
 
-test: run-fadd $(addprefix run-,$(RUNS))
+test: run-fadd $(addprefix run-,$(RUNS)) test-reduced
 
-build: $(SIM) $(FADD_SIM)
+test-reduced: $(addprefix run-reduced-,$(RUNS))
+
+build: $(SIM) $(REDUCED_SIM) $(FADD_SIM)
 
 $(addprefix run-,$(RUNS)): run-%: $(SIM)
 	$(SIM) $(RUN_$*)
+
+$(addprefix run-reduced-,$(RUNS)): run-reduced-%: $(REDUCED_SIM)
+	$(REDUCED_SIM) $(RUN_$*)
 
 run-fadd: $(FADD_SIM)
 	$(FADD_SIM) +cases=$(CASES)
@@ -61,3 +71,8 @@ $(SIM): $(SOURCES)
 	mkdir -p $(PERM_BUILD)
 	verilator $(VERILATOR_FLAGS) --top-module perm_tb -Mdir $(PERM_BUILD) -o Vperm_tb \
 	  $(SOURCES) > $(PERM_BUILD)/build.log 2>&1 || (cat $(PERM_BUILD)/build.log; exit 1)
+
+$(REDUCED_SIM): $(SOURCES)
+	mkdir -p $(@D)
+	verilator $(VERILATOR_FLAGS) --top-module perm_tb -GLanes=$(REDUCED_LANES) -Mdir $(@D) -o Vperm_tb \
+	  $(SOURCES) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)

@@ -3,12 +3,23 @@
 // Random instruction testbench of ncv_perm
 // ============================================================================
 
-module perm_tb;
-
+module perm_tb
   import ncv_pkg::*;
   import perm_model_pkg::*;
+#(
+    // Cfg.lanes of the unit under test
+    parameter int unsigned Lanes = NumLanes
+);
 
   localparam int TimeoutCycles = 20000;
+
+  function automatic ncv_cfg_t unit_cfg();
+    ncv_cfg_t cfg = NcvCfg;
+    cfg.lanes = Lanes;
+    return cfg;
+  endfunction
+
+  localparam ncv_cfg_t UnitCfg = unit_cfg();
 
   localparam int BaseVs2 = 8;
   localparam int BaseVs1 = 16;
@@ -43,7 +54,9 @@ module perm_tb;
   status_t           status;
   flush_t            flush;
 
-  ncv_perm u_dut (
+  ncv_perm #(
+      .Cfg(UnitCfg)
+  ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .uop_valid_i   (uop_valid),
@@ -673,8 +686,8 @@ module perm_tb;
       $display("  %-16s %5d runs %6.2f cycles per element", op.name(), op_runs[op],
                (op_elems[op] != 0) ? real'(op_cycles[op]) / real'(op_elems[op]) : 0.0);
     end
-    $display("perm_tb ops=%s tests=%0d passed=%0d flushed=%0d errors=%0d", group, count, passed,
-             flushed, errors);
+    $display("perm_tb lanes=%0d ops=%s tests=%0d passed=%0d flushed=%0d errors=%0d", Lanes, group,
+             count, passed, flushed, errors);
     if (errors != 0) $fatal(1, "perm_tb failed");
     $finish;
   end
