@@ -128,14 +128,22 @@ instruction of the V extension that the interface calls legal executes.
        depth and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts,
        but the one-lane ``ncv_ialu`` and ``ncv_fpu`` still hold 82,730 and
        81,054 cells, past what the flow routes in about an hour.
-       ``ncv_issue``, ``ncv_mem`` and ``ncv_perm`` do not yet take their
-       sizes from ``Cfg``, so they cannot be laid out at reduced size.
+       ``ncv_issue`` and ``ncv_mem`` do not yet take their sizes from
+       ``Cfg``, so they cannot be laid out at reduced size. ``ncv_perm``
+       takes ``Cfg.lanes``, but its one-lane configuration has not been
+       synthesized. A generic Yosys mapping run by hand on commit 473cc9d
+       (proc, memory_map and techmap, flattened, without ABC) gives it
+       109,015 cells against 216,290 at four lanes, because its read
+       streams, mask register, gather and compress path, job decode and FP
+       partial sums keep their full width. It is therefore expected well
+       past 40,000 cells.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
        state (``syn/README.rst`` section 6.5). Both pass on the present
-       netlists of ``ncv_ras``, ``ncv_ialu``, ``ncv_issue`` and
-       ``ncv_perm``.
+       netlists of ``ncv_ras``, ``ncv_ialu`` and ``ncv_issue``, and on the
+       ``ncv_perm`` netlist of the RTL before the unit took its lane count
+       from ``Cfg``. The present ``ncv_perm`` has not been synthesized.
        The ``ncv_mem`` reset check passes on the netlist of the RTL before
        the present store table, and its unit test has not been built on a
        netlist, because Verilator had not finished reading it after 37

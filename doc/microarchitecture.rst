@@ -549,6 +549,45 @@ reductions accumulate one source beat per cycle element-wise in a carry-split
 adder, then fold the accumulator in halves down to one element and combine it
 with element 0 of vs1.
 
+The permutation unit also takes its lane count from ``Cfg.lanes``. Four lanes
+are the product, and a unit of one or two lanes is built only for layout
+(``syn/README.rst``, section 5). Its ports, read streams, mask register,
+write queue, gather and compress path and the four FP partial-sum slots keep
+their full width. Each destination beat of a slide, a scalar move into a
+vector, a mask instruction, ``viota.m``, ``vid.v`` or a reduction is built in
+4 / ``Cfg.lanes`` passes of ``Cfg.lanes`` lane words, one pass per
+cycle and lowest lanes first. The earlier passes wait in a pass buffer, and
+the last pass writes the beat and pops its operand beats. The integer
+reduction accumulator is one pass wide and takes every pass of each source
+beat before it is folded, which gives the same result because the integer
+reduction operators are associative and commutative. The FP reduction adder
+has ``Cfg.lanes`` lanes and runs each of its beat operations in passes into
+the same slots and words, so the order of section 6.1, the results and the
+flags are those of the four-lane unit. Gathers and ``vcompress`` are not
+folded and run as in the four-lane unit. The rates of the other instructions
+are given in the following table, where a widening reduction counts each half
+of a source beat as a beat.
+
+.. list-table:: Permutation unit rates by lane count
+   :header-rows: 1
+
+   * - ``Cfg.lanes``
+     - Cycles per destination beat
+     - Cycles per source beat of a reduction, ordered FP sums excepted
+     - Cycles per active element of an ordered FP sum
+   * - 4
+     - 1
+     - 1
+     - 4
+   * - 2
+     - 2
+     - 2
+     - 5
+   * - 1
+     - 4
+     - 4
+     - 7
+
 6.1 FP reductions
 -----------------
 

@@ -554,7 +554,9 @@ make target that runs each one.
    * - ``unit-perm``
      - ``perm_tb``, ``fadd_tb``
      - Random permutation, mask, slide, reduction and flush runs against
-       ``perm_model_pkg``, and a SoftFloat sweep of the FP reduction adder
+       ``perm_model_pkg`` on the four-lane unit and on the one-lane unit of
+       the layout, and a SoftFloat sweep of the FP reduction adder. No run
+       injects poison on the read ports.
    * - ``unit-ram``
      - ``ncv_ram_tb``
      - RAM wrapper configurations, random traffic and bit flips
