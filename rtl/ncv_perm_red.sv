@@ -176,20 +176,17 @@ module ncv_perm_red
       init_q   <= '0;
       beat_q   <= '0;
       half_q   <= 1'b0;
-      pass_q   <= '0;
       fold_q   <= '0;
       poison_q <= 1'b0;
       flags_q  <= '0;
     end else if (abort_i) begin
       state_q <= RedIdle;
-      pass_q  <= '0;
     end else begin
       unique case (state_q)
         RedIdle: begin
           if (start_i) begin
             beat_q   <= '0;
             half_q   <= 1'b0;
-            pass_q   <= '0;
             fold_q   <= '0;
             poison_q <= 1'b0;
             flags_q  <= '0;
@@ -210,10 +207,7 @@ module ncv_perm_red
           if (accumulate_step) begin
             acc_q    <= alu_result;
             poison_q <= poison_q || (|element_poison);
-            if (!last_pass) begin
-              pass_q <= pass_q + 1'b1;
-            end else begin
-              pass_q <= '0;
+            if (last_pass) begin
               half_q <= widening && !half_q;
               if (!widening || half_q) begin
                 beat_q <= beat_q + 1'b1;
@@ -253,6 +247,25 @@ module ncv_perm_red
         default: state_q <= RedIdle;
       endcase
     end
+  end
+
+  // Pass of the source beat being accumulated
+  if (Passes == 1) begin : g_whole
+    assign pass_q = '0;
+  end else begin : g_passes
+    logic [PassW-1:0] count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else if (abort_i || (state_q == RedIdle)) begin
+        count_q <= '0;
+      end else if (accumulate_step) begin
+        count_q <= last_pass ? '0 : count_q + 1'b1;
+      end
+    end
+
+    assign pass_q = count_q;
   end
 
   assign idle_o    = (state_q == RedIdle);
