@@ -489,70 +489,6 @@ module ncv_perm
                                   (bits_step && is_mask_dest) || iota_step)) ||
       (gather_active && gather_wr_valid);
 
-  // --------------------------------------------------------------------------
-  // Destination beat
-  // --------------------------------------------------------------------------
-
-  beat_t      dest_data;
-  lane_mask_t dest_poison;
-
-  if (Passes == 1) begin : g_whole
-    assign pass_q      = '0;
-    assign dest_data   = out_data;
-    assign dest_poison = out_poison;
-  end else begin : g_passes
-    logic [             PassW-1:0] pass_count_q;
-    logic [BeatBits-ChunkBits-1:0] low_data_q;
-    logic [    NumLanes-Lanes-1:0] low_poison_q;
-    logic                          spread_q;
-    logic                          spread;
-    logic                          pass_step;
-
-    assign pass_step = slide_step || vector_step || red_write_step || bits_step || iota_step;
-
-    // A scan that consumes a poisoned lane poisons every lane of its beat,
-    // including the passes already taken
-    assign spread = spread_q ||
-        ((state_q == StMaskBits) && (op_q inside {PermMsbf, PermMsif, PermMsof}) && bits_consumed);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pass_count_q <= '0;
-        low_data_q   <= '0;
-        low_poison_q <= '0;
-        spread_q     <= 1'b0;
-      end else if (abort || (state_q == StIdle)) begin
-        pass_count_q <= '0;
-        spread_q <= 1'b0;
-      end else if (pass_step) begin
-        if (last_pass) begin
-          pass_count_q <= '0;
-          spread_q <= 1'b0;
-        end else begin
-          pass_count_q                                       <= pass_count_q + 1'b1;
-          spread_q                                           <= spread;
-          low_data_q[32'(pass_count_q)*ChunkBits+:ChunkBits] <= out_data;
-          low_poison_q[32'(pass_count_q)*Lanes+:Lanes]       <= out_poison;
-        end
-      end
-    end
-
-    assign pass_q      = pass_count_q;
-    assign dest_data   = {out_data, low_data_q};
-    assign dest_poison = {out_poison, low_poison_q} | {NumLanes{spread}};
-  end
-
-  always_comb begin
-    dest_wr.preg   = instr_q.vd_preg[beat_q[BeatIdxW-1:1]];
-    dest_wr.beat   = beat_q[0];
-    dest_wr.data   = dest_data;
-    dest_wr.poison = dest_poison;
-    dest_wr.rob_id = instr_q.rob_id;
-    dest_wr.last   = (beat_q == last_beat_q);
-  end
-
-  assign wr_entry = gather_active ? gather_wr : dest_wr;
-
   always_comb begin
     data_ready = '0;
     unique case (state_q)
@@ -780,6 +716,70 @@ module ncv_perm
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Pass buffer and write request
+  // --------------------------------------------------------------------------
+
+  beat_t      dest_data;
+  lane_mask_t dest_poison;
+
+  if (Passes == 1) begin : g_whole
+    assign pass_q      = '0;
+    assign dest_data   = out_data;
+    assign dest_poison = out_poison;
+  end else begin : g_passes
+    logic [             PassW-1:0] pass_count_q;
+    logic [BeatBits-ChunkBits-1:0] low_data_q;
+    logic [    NumLanes-Lanes-1:0] low_poison_q;
+    logic                          spread_q;
+    logic                          spread;
+    logic                          pass_step;
+
+    assign pass_step = slide_step || vector_step || red_write_step || bits_step || iota_step;
+
+    // A scan that consumes a poisoned lane poisons every lane of its beat,
+    // including the passes already taken
+    assign spread = spread_q ||
+        ((state_q == StMaskBits) && (op_q inside {PermMsbf, PermMsif, PermMsof}) && bits_consumed);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pass_count_q <= '0;
+        low_data_q   <= '0;
+        low_poison_q <= '0;
+        spread_q     <= 1'b0;
+      end else if (abort || (state_q == StIdle)) begin
+        pass_count_q <= '0;
+        spread_q <= 1'b0;
+      end else if (pass_step) begin
+        if (last_pass) begin
+          pass_count_q <= '0;
+          spread_q <= 1'b0;
+        end else begin
+          pass_count_q                                       <= pass_count_q + 1'b1;
+          spread_q                                           <= spread;
+          low_data_q[32'(pass_count_q)*ChunkBits+:ChunkBits] <= out_data;
+          low_poison_q[32'(pass_count_q)*Lanes+:Lanes]       <= out_poison;
+        end
+      end
+    end
+
+    assign pass_q      = pass_count_q;
+    assign dest_data   = {out_data, low_data_q};
+    assign dest_poison = {out_poison, low_poison_q} | {NumLanes{spread}};
+  end
+
+  always_comb begin
+    dest_wr.preg   = instr_q.vd_preg[beat_q[BeatIdxW-1:1]];
+    dest_wr.beat   = beat_q[0];
+    dest_wr.data   = dest_data;
+    dest_wr.poison = dest_poison;
+    dest_wr.rob_id = instr_q.rob_id;
+    dest_wr.last   = (beat_q == last_beat_q);
+  end
+
+  assign wr_entry = gather_active ? gather_wr : dest_wr;
 
   // --------------------------------------------------------------------------
   // Status
