@@ -131,9 +131,9 @@ instruction of the V extension that the interface calls legal executes.
        ``ncv_issue`` and ``ncv_mem`` do not yet take their sizes from
        ``Cfg``, so they cannot be laid out at reduced size. ``ncv_perm``
        takes ``Cfg.lanes``, but its one-lane configuration has not been
-       synthesized. A generic Yosys mapping run by hand on commit 473cc9d
+       synthesized. A generic Yosys mapping run by hand on commit 747e5c5
        (proc, memory_map and techmap, flattened, without ABC) gives it
-       109,015 cells against 216,290 at four lanes, because its read
+       109,001 cells against 216,290 at four lanes, because its read
        streams, mask register, gather and compress path, job decode and FP
        partial sums keep their full width. It is therefore expected well
        past 40,000 cells.
