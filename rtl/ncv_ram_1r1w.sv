@@ -19,9 +19,11 @@ module ncv_ram_1r1w #(
   // --------------------------------------------------------------------------
   // Macro selection and tiling
   // --------------------------------------------------------------------------
+  // A depth below 32 leaves the upper words of a 32-word macro unused,
+  // because every macro of the flow has a fixed depth.
   // verilog_format: off
-  localparam int unsigned MacroDepth     = (Depth == 32) ? 32 : (Depth == 64) ? 64 : 128;
-  localparam int unsigned MacroWidth     = (Depth == 32) ? 46 : 64;
+  localparam int unsigned MacroDepth     = (Depth <= 32) ? 32 : (Depth == 64) ? 64 : 128;
+  localparam int unsigned MacroWidth     = (Depth <= 32) ? 46 : 64;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned AddrWidth      = $clog2(Depth);
   localparam int unsigned Columns        = (Width + MacroWidth - 1) / MacroWidth;
@@ -29,7 +31,7 @@ module ncv_ram_1r1w #(
   localparam int unsigned PaddedWidth    = Columns * MacroWidth;
   // verilog_format: on
 
-  localparam bit DepthSupported = (Depth == 32) || (Depth == 64) ||
+  localparam bit DepthSupported = (Depth >= 2 && Depth <= 32) || (Depth == 64) ||
       ((Depth >= 128) && (Depth % 128 == 0));
 
   typedef logic [PaddedWidth-1:0] row_t;
@@ -49,9 +51,15 @@ module ncv_ram_1r1w #(
   row_t                    bank_rd_row   [Banks];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign macro_rd_addr = rd_addr_i[MacroAddrWidth-1:0];
-  assign macro_wr_addr = wr_addr_i[MacroAddrWidth-1:0];
-  assign wr_row        = row_t'(wr_data_i);
+  if (AddrWidth < MacroAddrWidth) begin : gen_short_addr
+    assign macro_rd_addr = MacroAddrWidth'(rd_addr_i);
+    assign macro_wr_addr = MacroAddrWidth'(wr_addr_i);
+  end else begin : gen_full_addr
+    assign macro_rd_addr = rd_addr_i[MacroAddrWidth-1:0];
+    assign macro_wr_addr = wr_addr_i[MacroAddrWidth-1:0];
+  end
+
+  assign wr_row = row_t'(wr_data_i);
 
   if (Banks == 1) begin : gen_single_bank
 
@@ -95,7 +103,7 @@ module ncv_ram_1r1w #(
 
       localparam int unsigned Low = column * MacroWidth;
 
-      if (Depth == 32) begin : gen_32x46
+      if (Depth <= 32) begin : gen_32x46
         fakeregfile_32x46 u_macro (
             .rclk     (clk_i),
             .ren_in   (bank_rd_en[bank]),
@@ -140,7 +148,7 @@ module ncv_ram_1r1w #(
   // Assertions
   // --------------------------------------------------------------------------
   if (!DepthSupported) begin : gen_depth_unsupported
-    $error("ncv_ram_1r1w: Depth %0d is not 32, 64 or a multiple of 128", Depth);
+    $error("ncv_ram_1r1w: Depth %0d is not 2 to 32, 64 or a multiple of 128", Depth);
   end
 
 `ifndef SYNTHESIS

@@ -4,7 +4,7 @@
 // ============================================================================
 
 module ncv_ram_tb #(
-    parameter int unsigned Configs   = 4,
+    parameter int unsigned Configs   = 5,
     parameter int unsigned MaxWidth  = 288,
     parameter int unsigned AddrWidth = 9
 ) (
@@ -20,9 +20,10 @@ module ncv_ram_tb #(
   // --------------------------------------------------------------------------
   // Configurations under test
   // --------------------------------------------------------------------------
-  // Register file lane words, load and store buffer rows, store address queue
-  localparam int unsigned Depth[Configs] = '{32, 64, 128, 512};
-  localparam int unsigned Width[Configs] = '{72, 288, 64, 64};
+  // Register file lane words, load and store buffer rows, store address
+  // queue, and a buffer bank of a reduced memory engine
+  localparam int unsigned Depth[Configs] = '{32, 64, 128, 512, 8};
+  localparam int unsigned Width[Configs] = '{72, 288, 64, 64, 288};
 
   for (genvar config_index = 0; config_index < Configs; config_index++) begin : gen_ram
 

@@ -26,11 +26,11 @@ struct Config {
   unsigned width;
 };
 
-constexpr unsigned kConfigs = 4;
+constexpr unsigned kConfigs = 5;
 constexpr unsigned kMaxWidth = 288;
 constexpr unsigned kRowWords = kMaxWidth / 32;
 constexpr unsigned kAddrWidth = 9;
-constexpr Config kConfig[kConfigs] = {{32, 72}, {64, 288}, {128, 64}, {512, 64}};
+constexpr Config kConfig[kConfigs] = {{32, 72}, {64, 288}, {128, 64}, {512, 64}, {8, 288}};
 
 constexpr unsigned kCycles = 20000;
 constexpr uint64_t kSeed = 0x5eedf00dULL;
@@ -238,6 +238,7 @@ int main(int argc, char** argv) {
       {0, "gen_ram[0].u_ram.gen_bank[0].gen_column[1].gen_32x46.u_macro", 5, 5, 14, 60},
       {1, "gen_ram[1].u_ram.gen_bank[0].gen_column[4].gen_64x64.u_macro", 40, 40, 31, 287},
       {3, "gen_ram[3].u_ram.gen_bank[2].gen_column[0].gen_128x64.u_macro", 300, 44, 3, 3},
+      {4, "gen_ram[4].u_ram.gen_bank[0].gen_column[6].gen_32x46.u_macro", 7, 7, 5, 281},
   };
   for (const Flip& flip : flips) {
     if (!bench.model(flip.config).written[flip.row]) {
