@@ -66,6 +66,14 @@ module ncv_mem
 
   import ncv_mem_pkg::*;
 
+  localparam int unsigned Rows = Cfg.load_beats;
+  localparam int unsigned RowW = $clog2(Rows);
+  localparam int unsigned ReadIds = Cfg.read_ids;
+  localparam int unsigned WriteIds = Cfg.write_ids;
+  localparam int unsigned StSlots = Cfg.rob_entries;
+  localparam int unsigned StBeats = Cfg.store_beats;
+  localparam int unsigned StBeatW = $clog2(StBeats);
+
   // --------------------------------------------------------------------------
   // Watchdog
   // --------------------------------------------------------------------------
@@ -153,24 +161,26 @@ module ncv_mem
   // Load path
   // --------------------------------------------------------------------------
 
-  logic                                      ar_valid;
-  logic [              AxiIdW-1:0]           ar_id;
-  logic [              PaddrW-1:0]           ar_addr;
-  logic [                     1:0]           ar_len;
-  logic                                      r_ready;
-  logic [              LdRows-1:0]           row_pend;
-  logic [              LdRows-1:0]           row_fill;
-  logic [              LdRows-1:0]           row_err;
-  logic                                      deliver_valid;
-  logic [              LdRowW-1:0]           deliver_row;
-  logic                                      deliver_err;
-  logic                                      buf_rd_en;
-  logic [              LdRowW-1:0]           buf_rd_row;
-  logic [                     1:0][BufW-1:0] buf_rd_data;
-  logic [$clog2(NumReadIds+1)-1:0]           rd_quarantined;
-  logic                                      rd_idle;
+  logic                                   ar_valid;
+  logic [           AxiIdW-1:0]           ar_id;
+  logic [           PaddrW-1:0]           ar_addr;
+  logic [                  1:0]           ar_len;
+  logic                                   r_ready;
+  logic [             Rows-1:0]           row_pend;
+  logic [             Rows-1:0]           row_fill;
+  logic [             Rows-1:0]           row_err;
+  logic                                   deliver_valid;
+  logic [             RowW-1:0]           deliver_row;
+  logic                                   deliver_err;
+  logic                                   buf_rd_en;
+  logic [             RowW-1:0]           buf_rd_row;
+  logic [                  1:0][BufW-1:0] buf_rd_data;
+  logic [$clog2(ReadIds+1)-1:0]           rd_quarantined;
+  logic                                   rd_idle;
 
-  ncv_mem_rdeng u_rdeng (
+  ncv_mem_rdeng #(
+      .Cfg(Cfg)
+  ) u_rdeng (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .axi_rst_ni     (axi_rst_ni),
@@ -178,7 +188,7 @@ module ncv_mem
       .req_ready_o    (ar_req_ready),
       .req_i          (lsu_req_i.req),
       .alloc_valid_i  (row_alloc_valid_i),
-      .alloc_row_i    (lsu_rsp_o.row_tail),
+      .alloc_row_i    (RowW'(lsu_rsp_o.row_tail)),
       .alloc_count_i  (row_alloc_count_i),
       .ar_valid_o     (ar_valid),
       .ar_ready_i     (axi_rsp_i.ar_ready),
@@ -207,7 +217,9 @@ module ncv_mem
       .idle_o         (rd_idle)
   );
 
-  ncv_mem_readout u_readout (
+  ncv_mem_readout #(
+      .Cfg(Cfg)
+  ) u_readout (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .hdr_valid_i    (ld_hdr_valid),
@@ -248,32 +260,34 @@ module ncv_mem
   // Store path
   // --------------------------------------------------------------------------
 
-  logic                                              job_valid;
-  logic                                              job_ready;
-  st_job_t                                           job;
-  st_info_t [              StSlots-1:0]              st_info;
-  logic     [            MaskSlots-1:0][   Vlen-1:0] st_mask;
-  vl_t      [              StSlots-1:0]              st_lim;
-  logic     [              StSlots-1:0][StBeatW-1:0] st_data_base;
-  logic     [              StSlots-1:0]              w_busy;
-  logic     [              StSlots-1:0]              b_busy;
-  logic                                              data_rd_en;
-  logic     [              StBeatW-1:0]              data_rd_pos;
-  logic     [                      1:0][   BufW-1:0] data_rd;
-  logic                                              st_idle;
-  logic                                              aw_valid;
-  logic     [               AxiIdW-1:0]              aw_id;
-  logic     [               PaddrW-1:0]              aw_addr;
-  logic     [                      1:0]              aw_len;
-  logic                                              w_valid;
-  logic     [             AxiDataW-1:0]              w_data;
-  logic     [             AxiStrbW-1:0]              w_strb;
-  logic                                              w_last;
-  logic                                              b_ready;
-  logic     [$clog2(NumWriteIds+1)-1:0]              wr_quarantined;
-  logic                                              wr_idle;
+  logic                                           job_valid;
+  logic                                           job_ready;
+  st_job_t                                        job;
+  st_info_t [           StSlots-1:0]              st_info;
+  logic     [         MaskSlots-1:0][   Vlen-1:0] st_mask;
+  vl_t      [           StSlots-1:0]              st_lim;
+  logic     [           StSlots-1:0][StBeatW-1:0] st_data_base;
+  logic     [           StSlots-1:0]              w_busy;
+  logic     [           StSlots-1:0]              b_busy;
+  logic                                           data_rd_en;
+  logic     [           StBeatW-1:0]              data_rd_pos;
+  logic     [                   1:0][   BufW-1:0] data_rd;
+  logic                                           st_idle;
+  logic                                           aw_valid;
+  logic     [            AxiIdW-1:0]              aw_id;
+  logic     [            PaddrW-1:0]              aw_addr;
+  logic     [                   1:0]              aw_len;
+  logic                                           w_valid;
+  logic     [          AxiDataW-1:0]              w_data;
+  logic     [          AxiStrbW-1:0]              w_strb;
+  logic                                           w_last;
+  logic                                           b_ready;
+  logic     [$clog2(WriteIds+1)-1:0]              wr_quarantined;
+  logic                                           wr_idle;
 
-  ncv_mem_stq u_stq (
+  ncv_mem_stq #(
+      .Cfg(Cfg)
+  ) u_stq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .hdr_valid_i    (st_hdr_valid),
@@ -308,7 +322,9 @@ module ncv_mem
       .idle_o         (st_idle)
   );
 
-  ncv_mem_wreng u_wreng (
+  ncv_mem_wreng #(
+      .Cfg(Cfg)
+  ) u_wreng (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .axi_rst_ni   (axi_rst_ni),
@@ -382,15 +398,54 @@ module ncv_mem
   // Assertions
   // --------------------------------------------------------------------------
 
+  // Configuration
+  // Every field the unit does not size itself from must keep its default,
+  // and the port types keep the default widths, which bounds every size
+  // from above. The slot rings wrap at a power of two. A destination beat
+  // of 8-bit elements leaves the read-out only once its 32 elements are in,
+  // and each can take two load rows, so the row ring keeps 64 rows. A store
+  // frees its data beats and drains its address entries only after commit,
+  // which waits for its last beat and request, so the data buffer holds a
+  // whole register group and the address queue one entry per data byte.
+  function automatic ncv_cfg_t sized_as_default(ncv_cfg_t cfg);
+    cfg.rob_entries        = NcvCfg.rob_entries;
+    cfg.read_ids           = NcvCfg.read_ids;
+    cfg.write_ids          = NcvCfg.write_ids;
+    cfg.load_beats         = NcvCfg.load_beats;
+    cfg.store_beats        = NcvCfg.store_beats;
+    cfg.store_addr_entries = NcvCfg.store_addr_entries;
+    return cfg;
+  endfunction
+
+  function automatic bit power_of_two(int unsigned value);
+    return value != 0 && (value & (value - 1)) == 0;
+  endfunction
+
+  function automatic bit in_range(int unsigned value, int unsigned low, int unsigned high);
+    return value >= low && value <= high;
+  endfunction
+
+  localparam int unsigned StBeatsMax = NcvCfg.store_beats;
+  localparam bit OthersLegal = sized_as_default(Cfg) == NcvCfg;
+  localparam bit SlotsLegal = power_of_two(StSlots) && in_range(StSlots, 2, RobEntries);
+  localparam bit IdsLegal = in_range(ReadIds, 2, NumReadIds) && in_range(WriteIds, 2, NumWriteIds);
+  localparam bit RowsLegal = power_of_two(Rows) && in_range(Rows, 2 * BeatBytes, LdRows);
+  localparam bit DataLegal = power_of_two(StBeats) && in_range(StBeats, MaxGroupBeats, StBeatsMax);
+  localparam bit QueueLegal = Cfg.store_addr_entries >= GroupBytes
+      && Cfg.store_addr_entries % 128 == 0;
+
+  if (!OthersLegal) begin : gen_cfg_others
+    $error("ncv_mem: only the table, buffer and ID sizes may differ from NcvCfg");
+  end
+
+  if (!(SlotsLegal && IdsLegal && RowsLegal && DataLegal && QueueLegal)) begin : gen_cfg_sizes
+    $error("ncv_mem: table, buffer or ID size out of range");
+  end
+
 `ifndef SYNTHESIS
   // Assertions sample the reset, which Verilator reports as a reset net used
   // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
-  initial begin
-    assert (Cfg == NcvCfg)
-    else $fatal(1, "ncv_mem supports the default configuration only");
-  end
-
   a_lsu_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_req_valid_i && !lsu_req_ready_o && !flush_i.valid |=> lsu_req_valid_i)
@@ -420,11 +475,11 @@ module ncv_mem
   else $error("load burst crosses a 128-byte boundary");
 
   a_ar_id_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> 32'(ar_id) < NumReadIds)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> 32'(ar_id) < ReadIds)
   else $error("ARID out of range");
 
   a_aw_id_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid |-> 32'(aw_id) < NumWriteIds)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid |-> 32'(aw_id) < WriteIds)
   else $error("AWID out of range");
   /* verilator lint_on SYNCASYNCNET */
 `endif

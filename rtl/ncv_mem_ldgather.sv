@@ -5,9 +5,12 @@
 
 module ncv_mem_ldgather
   import ncv_pkg::*;
-  import ncv_lsu_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg  = NcvCfg,
+    localparam int unsigned Rows = Cfg.load_beats,
+    localparam int unsigned RowW = $clog2(Rows)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -26,7 +29,7 @@ module ncv_mem_ldgather
     input logic      [         4:0] base_offset_i,
     input logic      [         6:0] stride_low_i,
     input logic                     stride_small_i,
-    input logic      [  LdRowW-1:0] first_row_i,
+    input logic      [    RowW-1:0] first_row_i,
     input logic                     last_seen_i,
     input logic      [         6:0] rows_alloc_i,
     input logic                     fault_valid_i,
@@ -35,22 +38,22 @@ module ncv_mem_ldgather
     input logic      [         2:0] field_i,
     input logic                     take_i,
 
-    input logic [LdRows-1:0] row_pend_i,
-    input logic [LdRows-1:0] row_fill_i,
-    input logic [LdRows-1:0] row_err_i,
+    input logic [Rows-1:0] row_pend_i,
+    input logic [Rows-1:0] row_fill_i,
+    input logic [Rows-1:0] row_err_i,
 
     // Gather pieces taken from the channel
-    input logic                   record_valid_i,
-    input logic                   record_bank_i,
-    input elem_idx_t              record_elem_i,
-    input logic      [       1:0] record_piece_i,
-    input logic      [LdRowW-1:0] record_row_i,
-    input logic      [       4:0] record_offset_i,
-    input logic      [       1:0] record_clear_i,
+    input logic                 record_valid_i,
+    input logic                 record_bank_i,
+    input elem_idx_t            record_elem_i,
+    input logic      [     1:0] record_piece_i,
+    input logic      [RowW-1:0] record_row_i,
+    input logic      [     4:0] record_offset_i,
+    input logic      [     1:0] record_clear_i,
 
-    output logic                        buf_rd_en_o,
-    output logic [LdRowW-1:0]           buf_rd_row_o,
-    input  logic [       1:0][BufW-1:0] buf_rd_data_i,
+    output logic                      buf_rd_en_o,
+    output logic [RowW-1:0]           buf_rd_row_o,
+    input  logic [     1:0][BufW-1:0] buf_rd_data_i,
 
     // Assembled beat k
     output logic             ready_o,
@@ -69,67 +72,69 @@ module ncv_mem_ldgather
   // Element walk
   // ==========================================================================
 
-  logic                                             started_q;
-  vl_t                                              elem_q;
-  logic        [       2:0]                         field_q;
-  logic        [       6:0]                         row_q;
-  logic        [       4:0]                         pos_q;
-  logic                                             second_q;
-  logic        [LdRowW-1:0]                         last_row_q;
-  vl_t                                              beat_end;
-  vl_t                                              window_end;
-  logic                                             in_beat;
-  logic                                             in_window;
-  logic        [       5:0]                         elem_byte;
-  logic                                             elem_on;
-  logic        [       6:0]                         seg_bytes;
-  logic        [       3:0]                         elem_bytes_n;
-  logic signed [       8:0]                         stride;
-  logic                                             stride_small;
-  logic        [       4:0]                         seg_start;
-  logic        [       6:0]                         field_pos;
-  logic        [       1:0]                         piece;
-  logic                                             spans;
-  logic        [       1:0]                         last_piece;
-  logic signed [       8:0]                         after;
-  logic                                             stay;
-  logic        [LdRowW-1:0]                         row0;
-  logic        [LdRowW-1:0]                         row1;
-  logic        [       4:0]                         pos;
-  logic                                             need0;
-  logic                                             need1;
-  logic                                             use0;
-  logic                                             use1;
-  logic                                             ready0;
-  logic                                             ready1;
-  logic                                             fire;
-  logic                                             field_done;
-  logic                                             seg_done;
-  logic        [       6:0]                         rows_need;
-  logic                                             rows_ok;
-  logic                                             final_elem;
-  logic                                             g1_valid_q;
-  vl_t                                              elem_d;
+  logic                                       started_q;
+  vl_t                                        elem_q;
+  logic        [     2:0]                     field_q;
+  logic        [     6:0]                     row_q;
+  logic        [     4:0]                     pos_q;
+  logic                                       second_q;
+  logic        [RowW-1:0]                     last_row_q;
+  vl_t                                        beat_end;
+  vl_t                                        window_end;
+  logic                                       in_beat;
+  logic                                       in_window;
+  logic        [     5:0]                     elem_byte;
+  logic                                       elem_on;
+  logic        [     6:0]                     seg_bytes;
+  logic        [     3:0]                     elem_bytes_n;
+  logic signed [     8:0]                     stride;
+  logic                                       stride_small;
+  logic        [     4:0]                     seg_start;
+  logic        [     6:0]                     field_pos;
+  logic        [     1:0]                     piece;
+  logic                                       spans;
+  logic        [     1:0]                     last_piece;
+  logic signed [     8:0]                     after;
+  logic                                       stay;
+  logic        [RowW-1:0]                     row0;
+  logic        [RowW-1:0]                     row1;
+  logic        [     4:0]                     pos;
+  logic                                       need0;
+  logic                                       need1;
+  logic                                       use0;
+  logic                                       use1;
+  logic                                       ready0;
+  logic                                       ready1;
+  logic                                       fire;
+  logic                                       field_done;
+  logic                                       seg_done;
+  logic        [     6:0]                     rows_need;
+  logic                                       rows_ok;
+  logic                                       final_elem;
+  logic                                       g1_valid_q;
+  vl_t                                        elem_d;
 
   // Gather element lookup
-  logic        [       2:0]                         idx_valid;
-  logic        [       2:0][LdRowW-1:0]             idx_rows;
-  logic        [       4:0]                         idx_offset;
-  logic        [LdRowW-1:0]                         idx_row_a;
-  logic        [LdRowW-1:0]                         idx_row_b;
-  logic                                             idx_b_valid;
-  logic                                             idx_two_step;
-  logic                                             idx_recorded;
-  logic        [LdRowW-1:0]                         idx_row;
-  logic        [LdRowW-1:0]                         idx_passed;
+  logic        [     2:0]                     idx_valid;
+  logic        [     2:0][RowW-1:0]           idx_rows;
+  logic        [     4:0]                     idx_offset;
+  logic        [RowW-1:0]                     idx_row_a;
+  logic        [RowW-1:0]                     idx_row_b;
+  logic                                       idx_b_valid;
+  logic                                       idx_two_step;
+  logic                                       idx_recorded;
+  logic        [RowW-1:0]                     idx_row;
+  logic        [RowW-1:0]                     idx_passed;
 
-  logic        [       1:0][       2:0]             lookup_valid;
-  logic        [       1:0][       2:0][LdRowW-1:0] lookup_rows;
-  logic        [       1:0][       4:0]             lookup_offset;
-  elem_idx_t                                        lookup_elem;
-  logic                                             advanced_q;
+  logic        [     1:0][     2:0]           lookup_valid;
+  logic        [     1:0][     2:0][RowW-1:0] lookup_rows;
+  logic        [     1:0][     4:0]           lookup_offset;
+  elem_idx_t                                  lookup_elem;
+  logic                                       advanced_q;
 
-  ncv_mem_ldindex u_index (
+  ncv_mem_ldindex #(
+      .Cfg(Cfg)
+  ) u_index (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .record_valid_i (record_valid_i),
@@ -181,7 +186,7 @@ module ncv_mem_ldgather
   assign idx_row_a = idx_rows[piece];
   assign idx_row_b = (piece == 2'd0) ? idx_rows[1] : idx_rows[2];
   assign idx_b_valid = (piece == 2'd0) ? idx_valid[1] : (piece == 2'd1) && idx_valid[2];
-  assign idx_two_step = spans && idx_row_b != idx_row_a + LdRowW'(1);
+  assign idx_two_step = spans && idx_row_b != idx_row_a + RowW'(1);
   assign idx_recorded = idx_valid[0] && piece != 2'd3 && idx_valid[piece] && (!spans || idx_b_valid);
   assign idx_row = (spans || second_q) ? idx_row_b : idx_row_a;
   assign idx_passed = idx_row - last_row_q;
@@ -198,14 +203,14 @@ module ncv_mem_ldgather
 
   // Rows and buffer halves of this step
   always_comb begin
-    row0  = first_row_i + LdRowW'(row_q) + LdRowW'(piece);
+    row0  = first_row_i + RowW'(row_q) + RowW'(piece);
     pos   = field_pos[4:0];
     need0 = 1'b1;
     need1 = spans;
     use0  = 1'b1;
     use1  = 1'b1;
     if (indexed_i && second_q) begin
-      row0  = idx_row_b - LdRowW'(1);
+      row0  = idx_row_b - RowW'(1);
       need0 = 1'b0;
       need1 = 1'b1;
       use0  = 1'b0;
@@ -214,7 +219,7 @@ module ncv_mem_ldgather
       need1 = spans && !idx_two_step;
       use1  = !idx_two_step;
     end
-    row1 = row0 + LdRowW'(1);
+    row1 = row0 + RowW'(1);
   end
 
   // Gather rows are always requested, so a gather step waits for the fill
@@ -310,18 +315,18 @@ module ncv_mem_ldgather
   // ==========================================================================
 
   typedef struct packed {
-    logic              on;
-    logic              odd;
-    logic [2:0]        field;
-    vl_t               elem;
-    logic              use0;
-    logic              use1;
-    logic [4:0]        pos;
-    logic [4:0]        dest;
-    logic              low_bank;
-    logic              err0;
-    logic              err1;
-    logic [LdRowW-1:0] row0;
+    logic            on;
+    logic            odd;
+    logic [2:0]      field;
+    vl_t             elem;
+    logic            use0;
+    logic            use1;
+    logic [4:0]      pos;
+    logic [4:0]      dest;
+    logic            low_bank;
+    logic            err0;
+    logic            err1;
+    logic [RowW-1:0] row0;
   } g1_t;
 
   g1_t g1_q;
@@ -461,15 +466,15 @@ module ncv_mem_ldgather
 
   // Words read by one element, less those the element before read from the
   // same rows, so a word shared by neighbours is counted once
-  logic       [       7:0] touch;
-  logic       [       7:0] count_mask;
-  logic       [       7:0] prev_touch_q;
-  logic       [LdRowW-1:0] prev_row_q;
-  logic                    prev_valid_q;
-  logic       [       7:0] ce_mask;
-  logic       [       7:0] ue_mask;
-  ras_count_t              ce_count;
-  ras_count_t              ue_count;
+  logic       [     7:0] touch;
+  logic       [     7:0] count_mask;
+  logic       [     7:0] prev_touch_q;
+  logic       [RowW-1:0] prev_row_q;
+  logic                  prev_valid_q;
+  logic       [     7:0] ce_mask;
+  logic       [     7:0] ue_mask;
+  ras_count_t            ce_count;
+  ras_count_t            ue_count;
 
   always_comb begin
     for (int unsigned w = 0; w < 8; w++) begin
@@ -483,7 +488,7 @@ module ncv_mem_ldgather
     count_mask = (g1_valid_q && g1_q.on) ? touch : '0;
     if (prev_valid_q && prev_row_q == g1_q.row0) begin
       count_mask &= ~prev_touch_q;
-    end else if (prev_valid_q && prev_row_q + LdRowW'(1) == g1_q.row0) begin
+    end else if (prev_valid_q && prev_row_q + RowW'(1) == g1_q.row0) begin
       count_mask[3:0] &= ~prev_touch_q[7:4];
     end
     ce_mask       = count_mask & {word_ce[1], word_ce[0]};
@@ -503,7 +508,7 @@ module ncv_mem_ldgather
     event_o.loc = RasLocW'({g1_q.row0, 2'd0});
     for (int w = 7; w >= 0; w--) begin
       if ((ue_count != '0) ? ue_mask[w] : ce_mask[w]) begin
-        event_o.loc = RasLocW'({g1_q.row0 + LdRowW'(w / 4), 2'(w % 4)});
+        event_o.loc = RasLocW'({g1_q.row0 + RowW'(w / 4), 2'(w % 4)});
       end
     end
   end
@@ -541,7 +546,7 @@ module ncv_mem_ldgather
 
   a_walk_within_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      started_q && !indexed_i |-> 7'(rows_alloc_i - row_q) <= 7'(LdRows))
+      started_q && !indexed_i |-> 7'(rows_alloc_i - row_q) <= 7'(Rows))
   else $error("strided walk passed a row that is not taken");
 
   a_walk_rows_taken :

@@ -5,33 +5,34 @@
 
 module ncv_mem_ldindex
   import ncv_pkg::*;
-  import ncv_lsu_pkg::*;
 #(
+    parameter  ncv_cfg_t    Cfg    = NcvCfg,
+    localparam int unsigned RowW   = $clog2(Cfg.load_beats),
     localparam int unsigned Pieces = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Pieces taken from the channel
-    input logic                   record_valid_i,
-    input logic                   record_bank_i,
-    input elem_idx_t              record_elem_i,
-    input logic      [       1:0] record_piece_i,
-    input logic      [LdRowW-1:0] record_row_i,
-    input logic      [       4:0] record_offset_i,
-    input logic      [       1:0] clear_i,
+    input logic                 record_valid_i,
+    input logic                 record_bank_i,
+    input elem_idx_t            record_elem_i,
+    input logic      [     1:0] record_piece_i,
+    input logic      [RowW-1:0] record_row_i,
+    input logic      [     4:0] record_offset_i,
+    input logic      [     1:0] clear_i,
 
     // Lookup of elements elem and elem + 1, answered in the next cycle
-    input  logic                                    lookup_bank_i,
-    input  elem_idx_t                               lookup_elem_i,
-    output logic      [1:0][Pieces-1:0]             valid_o,
-    output logic      [1:0][Pieces-1:0][LdRowW-1:0] row_o,
-    output logic      [1:0][       4:0]             offset_o
+    input  logic                                  lookup_bank_i,
+    input  elem_idx_t                             lookup_elem_i,
+    output logic      [1:0][Pieces-1:0]           valid_o,
+    output logic      [1:0][Pieces-1:0][RowW-1:0] row_o,
+    output logic      [1:0][       4:0]           offset_o
 );
 
   localparam int unsigned Elems = Vlen;
   localparam int unsigned HalfElems = Elems / 2;
-  localparam int unsigned FirstW = LdRowW + 5;
+  localparam int unsigned FirstW = RowW + 5;
   localparam int unsigned HalfW = ElemW - 1;
   localparam int unsigned AddrW = HalfW + 1;
 
@@ -108,9 +109,9 @@ module ncv_mem_ldindex
   // Tables
   // --------------------------------------------------------------------------
 
-  logic [      1:0][FirstW-1:0]             first_data;
-  logic [      1:0][Pieces-1:1][LdRowW-1:0] upper_data;
-  logic [AddrW-1:0]                         record_addr;
+  logic [      1:0][FirstW-1:0]           first_data;
+  logic [      1:0][Pieces-1:1][RowW-1:0] upper_data;
+  logic [AddrW-1:0]                       record_addr;
 
   assign record_addr = {record_bank_i, record_index};
 
@@ -139,7 +140,7 @@ module ncv_mem_ldindex
     for (genvar p = 1; p < Pieces; p++) begin : gen_upper
       ncv_ram_1r1w #(
           .Depth(2 * HalfElems),
-          .Width(LdRowW)
+          .Width(RowW)
       ) u_upper (
           .clk_i    (clk_i),
           .rd_en_i  (1'b1),

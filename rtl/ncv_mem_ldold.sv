@@ -7,7 +7,8 @@ module ncv_mem_ldold
   import ncv_pkg::*;
   import ncv_mem_pkg::*;
 #(
-    localparam type rel_t = logic [LdSlotW:0]
+    parameter  ncv_cfg_t Cfg   = NcvCfg,
+    localparam type      rel_t = logic  [$clog2(Cfg.rob_entries):0]
 ) (
     input logic clk_i,
     input logic rst_ni,

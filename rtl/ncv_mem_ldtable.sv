@@ -7,7 +7,13 @@ module ncv_mem_ldtable
   import ncv_pkg::*;
   import ncv_lsu_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg        = NcvCfg,
+    localparam int unsigned RowW       = $clog2(Cfg.load_beats),
+    localparam int unsigned LdSlots    = Cfg.rob_entries,
+    localparam int unsigned LdSlotW    = $clog2(LdSlots),
+    localparam type         ld_count_t = logic                  [LdSlotW:0]
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -54,14 +60,14 @@ module ncv_mem_ldtable
 
     // Rows taken so far, and before the oldest flushed load, modulo twice
     // the ring
-    output logic [LdRowW:0] alloc_total_o,
-    output logic [LdRowW:0] flush_total_o
+    output logic [RowW:0] alloc_total_o,
+    output logic [RowW:0] flush_total_o
 );
 
   typedef logic [LdSlotW-1:0] slot_t;
   typedef logic [LdSlots-1:0] slot_vec_t;
   typedef logic [MaskSlotW:0] mask_ptr_t;
-  typedef logic [LdRowW:0] row_total_t;
+  typedef logic [RowW:0] row_total_t;
 
   function automatic slot_vec_t slot_bit(slot_t slot);
     return slot_vec_t'(1) << slot;
@@ -475,18 +481,14 @@ module ncv_mem_ldtable
   // Assertions sample the reset, which Verilator reports as a reset net used
   // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
-  initial begin
-    assert (LdSlots >= RobEntries)
-    else $fatal(1, "load table shallower than the ROB");
-  end
-
   a_hdr_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_valid_i |-> count_q != ld_count_t'(LdSlots))
   else $error("load header pushed into a full table");
 
   a_count_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q == ld_count_t'($countones(valid_q)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == ld_count_t'($countones(
+      valid_q
+  )))
   else $error("load count differs from the valid entries");
 
   a_mask_ring :

@@ -5,9 +5,11 @@
 
 module ncv_mem_ldwb
   import ncv_pkg::*;
-  import ncv_lsu_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg  = NcvCfg,
+    localparam int unsigned RowW = $clog2(Cfg.load_beats)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -322,7 +324,7 @@ module ncv_mem_ldwb
     event_o.loc = RasLocW'({s1_q.row0, 2'd0});
     for (int w = NumLanes - 1; w >= 0; w--) begin
       if ((ue_count != '0) ? ue_words1[w] : ce_words1[w]) begin
-        event_o.loc = RasLocW'({s1_q.row0 + LdRowW'(1), 2'(w)});
+        event_o.loc = RasLocW'({RowW'(s1_q.row0) + RowW'(1), 2'(w)});
       end
     end
     for (int w = NumLanes - 1; w >= 0; w--) begin

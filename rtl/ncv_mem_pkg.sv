@@ -7,20 +7,13 @@ package ncv_mem_pkg;
 
   import ncv_pkg::*;
 
-  // A load holds its ROB entry while it is in the load table, so a table as
-  // deep as the ROB never fills. A store keeps its slot after commit until
-  // its B responses, so a full store table holds the next header back. Only
-  // masked accesses need a mask, so masks sit in smaller side tables.
-  localparam int unsigned LdSlots = RobEntries;
-  localparam int unsigned LdSlotW = $clog2(LdSlots);
-  localparam int unsigned StSlots = RobEntries;
-  localparam int unsigned StSlotW = $clog2(StSlots);
+  // The table depths, buffer sizes and ID counts come from each module's
+  // Cfg. Record fields that hold a load row or a store slot are as wide as
+  // the default configuration, and a reduced instance leaves their upper
+  // bits zero. Only masked accesses need a mask, so masks sit in smaller
+  // side tables.
   localparam int unsigned MaskSlots = 8;
   localparam int unsigned MaskSlotW = $clog2(MaskSlots);
-  localparam int unsigned StBeats = NcvCfg.store_beats;
-  localparam int unsigned StBeatW = $clog2(StBeats);
-  localparam int unsigned AqDepth = NcvCfg.store_addr_entries;
-  localparam int unsigned AqW = $clog2(AqDepth);
   localparam int unsigned BlockW = PaddrW - 5;
   localparam int unsigned WordsBeat = NumLanes;
   localparam int unsigned CodeW = 72;
@@ -118,9 +111,6 @@ package ncv_mem_pkg;
     vl_t        elem;
   } ld_fault_t;
 
-  // Loads in the load table, or a position relative to its head
-  typedef logic [LdSlotW:0] ld_count_t;
-
   // One load table entry. A segment load (nf above zero, not whole
   // register) fills field f into registers f << reg_shift on. gather_bank
   // is the element table bank of an indexed load.
@@ -202,6 +192,10 @@ package ncv_mem_pkg;
     StSegUnit
   } st_walk_e;
 
+  // Store slot as held in a drain job, at the depth of the default
+  // configuration
+  typedef logic [$clog2(NcvCfg.rob_entries)-1:0] st_slot_t;
+
   // Segment forms hold field f of the data in beats f << field_shift on.
   // Other forms have one field.
   typedef struct packed {
@@ -242,12 +236,12 @@ package ncv_mem_pkg;
   // the aligned virtual window. Walked forms name their first field element
   // in walk.
   typedef struct packed {
-    logic [StSlotW-1:0] slot;
-    logic [BlockW-1:0]  block;
-    logic [1:0]         beats_m1;
-    logic [4:0]         vbeat;
-    st_walk_t           walk;
-    logic               last;
+    st_slot_t          slot;
+    logic [BlockW-1:0] block;
+    logic [1:0]        beats_m1;
+    logic [4:0]        vbeat;
+    st_walk_t          walk;
+    logic              last;
   } st_job_t;
 
   // First field of a segment with a byte at or past byte 0 of a block, for

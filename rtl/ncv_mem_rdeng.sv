@@ -7,7 +7,13 @@ module ncv_mem_rdeng
   import ncv_pkg::*;
   import ncv_lsu_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg     = NcvCfg,
+    localparam int unsigned Rows    = Cfg.load_beats,
+    localparam int unsigned RowW    = $clog2(Rows),
+    localparam int unsigned ReadIds = Cfg.read_ids,
+    localparam int unsigned IdW     = $clog2(ReadIds)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic axi_rst_ni,
@@ -20,9 +26,9 @@ module ncv_mem_rdeng
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Row allocation by the address unit
-    input logic              alloc_valid_i,
-    input logic [LdRowW-1:0] alloc_row_i,
-    input logic [       2:0] alloc_count_i,
+    input logic            alloc_valid_i,
+    input logic [RowW-1:0] alloc_row_i,
+    input logic [     2:0] alloc_count_i,
 
     // AXI AR and R
     output logic                ar_valid_o,
@@ -32,23 +38,25 @@ module ncv_mem_rdeng
     output logic [         1:0] ar_len_o,
     output logic                r_ready_o,
     input  logic                r_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  AxiIdW-1:0] r_id_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [AxiDataW-1:0] r_data_i,
     input  logic [         1:0] r_resp_i,
     input  logic                r_last_i,
 
     // Row state, and the row an R beat fills in this cycle
-    output logic [LdRows-1:0] row_pend_o,
-    output logic [LdRows-1:0] row_fill_o,
-    output logic [LdRows-1:0] row_err_o,
-    output logic              deliver_valid_o,
-    output logic [LdRowW-1:0] deliver_row_o,
-    output logic              deliver_err_o,
+    output logic [Rows-1:0] row_pend_o,
+    output logic [Rows-1:0] row_fill_o,
+    output logic [Rows-1:0] row_err_o,
+    output logic            deliver_valid_o,
+    output logic [RowW-1:0] deliver_row_o,
+    output logic            deliver_err_o,
 
     // Load buffer read, both banks
-    input  logic                        rd_en_i,
-    input  logic [LdRowW-1:0]           rd_row_i,
-    output logic [       1:0][BufW-1:0] rd_data_o,
+    input  logic                      rd_en_i,
+    input  logic [RowW-1:0]           rd_row_i,
+    output logic [     1:0][BufW-1:0] rd_data_o,
 
     input flush_t flush_i,
     input logic   epoch_i,
@@ -56,11 +64,9 @@ module ncv_mem_rdeng
     // Bus events
     output ras_event_t event_o,
 
-    output logic [$clog2(NumReadIds+1)-1:0] quarantined_o,
-    output logic                            idle_o
+    output logic [$clog2(ReadIds+1)-1:0] quarantined_o,
+    output logic                         idle_o
 );
-
-  localparam int unsigned IdW = AxiIdW;
 
   // --------------------------------------------------------------------------
   // R entry register
@@ -99,7 +105,7 @@ module ncv_mem_rdeng
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i && r_ready_o) begin
-      r_id_q   <= r_id_i;
+      r_id_q   <= IdW'(r_id_i);
       r_data_q <= r_data_i;
       r_resp_q <= r_resp_i;
       r_last_q <= r_last_i;
@@ -125,29 +131,29 @@ module ncv_mem_rdeng
   // ID pool
   // --------------------------------------------------------------------------
 
-  logic                 alloc_ready;
-  logic    [   IdW-1:0] alloc_id;
-  logic                 accept;
-  logic                 r_fire;
-  logic                 deliver_valid;
-  logic    [LdRowW-1:0] deliver_row;
-  logic                 late;
-  logic                 unexpected;
-  logic    [   IdW-1:0] drop_id;
-  logic                 expire_valid;
-  logic    [   IdW-1:0] expire_id;
-  logic    [LdRowW-1:0] expire_row;
+  logic               alloc_ready;
+  logic    [ IdW-1:0] alloc_id;
+  logic               accept;
+  logic               r_fire;
+  logic               deliver_valid;
+  logic    [RowW-1:0] deliver_row;
+  logic               late;
+  logic               unexpected;
+  logic    [ IdW-1:0] drop_id;
+  logic               expire_valid;
+  logic    [ IdW-1:0] expire_id;
+  logic    [RowW-1:0] expire_row;
 
   // The expired load is found through its rows
   /* verilator lint_off UNUSEDSIGNAL */
-  rob_id_t              expire_rob_id;
+  rob_id_t            expire_rob_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign r_fire = r_valid_q;
 
   ncv_mem_rd_ids #(
-      .NumIds(NumReadIds),
-      .RowW  (LdRowW)
+      .NumIds(ReadIds),
+      .RowW  (RowW)
   ) u_ids (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -155,7 +161,7 @@ module ncv_mem_rdeng
       .alloc_valid_i  (accept),
       .alloc_ready_o  (alloc_ready),
       .alloc_id_o     (alloc_id),
-      .alloc_row_i    (req_i.row),
+      .alloc_row_i    (RowW'(req_i.row)),
       .alloc_rob_id_i (req_i.rob_id),
       .r_valid_i      (r_fire),
       .r_id_i         (r_id_q),
@@ -184,12 +190,12 @@ module ncv_mem_rdeng
   // empty, because the load loop budget has no cycle for a register here.
   // AR is then combinational from the channel register, the load hold and
   // the ID pool. A request the bus does not take waits in the register.
-  logic                       ar_valid_q;
-  logic [       IdW-1:0]      ar_id_q;
-  logic [    PaddrW-1:0]      ar_addr_q;
-  logic [           1:0]      ar_len_q;
-  logic [NumReadIds-1:0][1:0] id_len_q;
-  logic                       ar_direct;
+  logic                    ar_valid_q;
+  logic [    IdW-1:0]      ar_id_q;
+  logic [ PaddrW-1:0]      ar_addr_q;
+  logic [        1:0]      ar_len_q;
+  logic [ReadIds-1:0][1:0] id_len_q;
+  logic                    ar_direct;
 
   assign req_ready_o = (!ar_valid_q || ar_ready_i) && alloc_ready;
   assign accept      = req_valid_i && req_ready_o;
@@ -215,7 +221,7 @@ module ncv_mem_rdeng
   end
 
   assign ar_valid_o = ar_valid_q || ar_direct;
-  assign ar_id_o    = ar_valid_q ? ar_id_q : alloc_id;
+  assign ar_id_o    = AxiIdW'(ar_valid_q ? ar_id_q : alloc_id);
   assign ar_addr_o  = ar_valid_q ? ar_addr_q : req_i.paddr;
   assign ar_len_o   = ar_valid_q ? ar_len_q : req_i.beats_m1;
 
@@ -223,13 +229,13 @@ module ncv_mem_rdeng
   // Row state
   // --------------------------------------------------------------------------
 
-  logic [LdRows-1:0] pend_q;
-  logic [LdRows-1:0] fill_q;
-  logic [LdRows-1:0] err_q;
-  logic [LdRows-1:0] pend_d;
-  logic [LdRows-1:0] fill_d;
-  logic [LdRows-1:0] err_d;
-  logic              r_error;
+  logic [Rows-1:0] pend_q;
+  logic [Rows-1:0] fill_q;
+  logic [Rows-1:0] err_q;
+  logic [Rows-1:0] pend_d;
+  logic [Rows-1:0] fill_d;
+  logic [Rows-1:0] err_d;
+  logic            r_error;
 
   assign r_error = r_resp_q == AxiRespSlverr || r_resp_q == AxiRespDecerr;
 
@@ -238,10 +244,10 @@ module ncv_mem_rdeng
   // expiry is registered first, because the pick of the lowest live expiry
   // waits for the flush compare. The ID is quarantined by then and delivers
   // nothing more, and its rows stay pending, so the later marking is safe.
-  logic              expire_valid_q;
-  logic [   IdW-1:0] expire_id_q;
-  logic [LdRowW-1:0] expire_row_q;
-  logic [       1:0] expire_len_q;
+  logic            expire_valid_q;
+  logic [ IdW-1:0] expire_id_q;
+  logic [RowW-1:0] expire_row_q;
+  logic [     1:0] expire_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,9 +273,9 @@ module ncv_mem_rdeng
     if (alloc_valid_i) begin
       for (int unsigned i = 0; i < 4; i++) begin
         if (3'(i) < alloc_count_i) begin
-          pend_d[alloc_row_i+LdRowW'(i)] = 1'b0;
-          fill_d[alloc_row_i+LdRowW'(i)] = 1'b0;
-          err_d[alloc_row_i+LdRowW'(i)]  = 1'b0;
+          pend_d[alloc_row_i+RowW'(i)] = 1'b0;
+          fill_d[alloc_row_i+RowW'(i)] = 1'b0;
+          err_d[alloc_row_i+RowW'(i)]  = 1'b0;
         end
       end
     end
@@ -277,17 +283,17 @@ module ncv_mem_rdeng
     if (accept) begin
       for (int unsigned i = 0; i < 4; i++) begin
         if (2'(i) <= req_i.beats_m1) begin
-          pend_d[req_i.row+LdRowW'(i)] = 1'b1;
+          pend_d[RowW'(req_i.row)+RowW'(i)] = 1'b1;
         end
       end
     end
 
     if (expire_valid_q) begin
       for (int unsigned i = 0; i < 4; i++) begin
-        if (2'(i) <= expire_len_q && pend_q[expire_row_q+LdRowW'(i)]) begin
-          pend_d[expire_row_q+LdRowW'(i)] = 1'b0;
-          fill_d[expire_row_q+LdRowW'(i)] = 1'b1;
-          err_d[expire_row_q+LdRowW'(i)]  = 1'b1;
+        if (2'(i) <= expire_len_q && pend_q[expire_row_q+RowW'(i)]) begin
+          pend_d[expire_row_q+RowW'(i)] = 1'b0;
+          fill_d[expire_row_q+RowW'(i)] = 1'b1;
+          err_d[expire_row_q+RowW'(i)]  = 1'b1;
         end
       end
     end
@@ -340,9 +346,9 @@ module ncv_mem_rdeng
   end
 
   // Write-through for a row read in the cycle it is written
-  logic              through_valid_q;
-  logic [LdRowW-1:0] through_row_q;
-  logic [  BufW-1:0] through_code_q;
+  logic            through_valid_q;
+  logic [RowW-1:0] through_row_q;
+  logic [BufW-1:0] through_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,16 +366,16 @@ module ncv_mem_rdeng
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
-    logic              bank_rd;
-    logic [LdRowW-2:0] bank_rd_row;
-    logic [LdRowW-2:0] next_row;
-    logic [LdRowW-2:0] bank_rd_row_q;
-    logic [  BufW-1:0] ram_data;
+    logic            bank_rd;
+    logic [RowW-2:0] bank_rd_row;
+    logic [RowW-2:0] next_row;
+    logic [RowW-2:0] bank_rd_row_q;
+    logic [BufW-1:0] ram_data;
 
     always_comb begin
       bank_rd     = rd_en_i;
-      next_row    = rd_row_i[LdRowW-1:1] + (LdRowW - 1)'(rd_row_i[0]);
-      bank_rd_row = (rd_row_i[0] == 1'(bank)) ? rd_row_i[LdRowW-1:1] : next_row;
+      next_row    = rd_row_i[RowW-1:1] + (RowW - 1)'(rd_row_i[0]);
+      bank_rd_row = (rd_row_i[0] == 1'(bank)) ? rd_row_i[RowW-1:1] : next_row;
     end
 
     always_ff @(posedge clk_i) begin
@@ -379,7 +385,7 @@ module ncv_mem_rdeng
     end
 
     ncv_ram_1r1w #(
-        .Depth(LdRows / 2),
+        .Depth(Rows / 2),
         .Width(BufW)
     ) u_ram (
         .clk_i    (clk_i),
@@ -387,7 +393,7 @@ module ncv_mem_rdeng
         .rd_addr_i(bank_rd_row),
         .rd_data_o(ram_data),
         .wr_en_i  (deliver_valid && deliver_row[0] == 1'(bank)),
-        .wr_addr_i(deliver_row[LdRowW-1:1]),
+        .wr_addr_i(deliver_row[RowW-1:1]),
         .wr_data_i(wr_code)
     );
 
@@ -457,19 +463,20 @@ module ncv_mem_rdeng
   else $error("R entry register lost or repeated a beat");
 
   a_r_id_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> 32'(r_id_q) < NumReadIds)
-  else $error("RID %0d out of range", r_id_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_i && r_ready_o |-> 32'(r_id_i) < ReadIds)
+  else $error("RID %0d out of range", r_id_i);
 
   a_expire_no_deliver :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       expire_valid_q |-> !(deliver_valid
-                           && LdRowW'(deliver_row - expire_row_q) <= LdRowW'(expire_len_q)))
+                           && RowW'(deliver_row - expire_row_q) <= RowW'(expire_len_q)))
   else $error("R beat delivered into a row of an expired read");
 
   a_request_rows_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && !(alloc_valid_i && alloc_row_i == req_i.row) |->
-      (pend_q[req_i.row] == 1'b0 && fill_q[req_i.row] == 1'b0))
+      accept && !(alloc_valid_i && alloc_row_i == RowW'(req_i.row)) |->
+      (pend_q[RowW'(req_i.row)] == 1'b0 && fill_q[RowW'(req_i.row)] == 1'b0))
   else $error("load request names a row already in use");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -7,7 +7,13 @@ module ncv_mem_readout
   import ncv_pkg::*;
   import ncv_lsu_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg     = NcvCfg,
+    localparam int unsigned Rows    = Cfg.load_beats,
+    localparam int unsigned RowW    = $clog2(Rows),
+    localparam int unsigned LdSlots = Cfg.rob_entries,
+    localparam int unsigned LdSlotW = $clog2(LdSlots)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,17 +30,17 @@ module ncv_mem_readout
     input  logic     [2:0] alloc_count_i,
     output lsu_rsp_t       lsu_rsp_o,
 
-    input logic [LdRows-1:0] row_pend_i,
-    input logic [LdRows-1:0] row_fill_i,
-    input logic [LdRows-1:0] row_err_i,
-    input logic              deliver_valid_i,
-    input logic [LdRowW-1:0] deliver_row_i,
-    input logic              deliver_err_i,
+    input logic [Rows-1:0] row_pend_i,
+    input logic [Rows-1:0] row_fill_i,
+    input logic [Rows-1:0] row_err_i,
+    input logic            deliver_valid_i,
+    input logic [RowW-1:0] deliver_row_i,
+    input logic            deliver_err_i,
 
     // Load buffer read
-    output logic                        buf_rd_en_o,
-    output logic [LdRowW-1:0]           buf_rd_row_o,
-    input  logic [       1:0][BufW-1:0] buf_rd_data_i,
+    output logic                      buf_rd_en_o,
+    output logic [RowW-1:0]           buf_rd_row_o,
+    input  logic [     1:0][BufW-1:0] buf_rd_data_i,
 
     // Old destination beats written
     input logic [NumPhysRegs-1:0] stored0_i,
@@ -58,7 +64,10 @@ module ncv_mem_readout
     output ras_event_t event_o
 );
 
-  localparam int unsigned RowCntW = LdRowW + 1;
+  localparam int unsigned RowCntW = RowW + 1;
+
+  // Loads in the load table, or a position relative to its head
+  typedef logic [LdSlotW:0] ld_count_t;
 
   // ==========================================================================
   // Load table
@@ -89,7 +98,9 @@ module ncv_mem_readout
   ld_info_t                old_info;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ncv_mem_ldtable u_table (
+  ncv_mem_ldtable #(
+      .Cfg(Cfg)
+  ) u_table (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .hdr_valid_i     (hdr_valid_i),
@@ -128,7 +139,9 @@ module ncv_mem_readout
   logic      old_pop;
   old_beat_t old_head;
 
-  ncv_mem_ldold u_old (
+  ncv_mem_ldold #(
+      .Cfg(Cfg)
+  ) u_old (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .count_i       (count),
@@ -173,8 +186,8 @@ module ncv_mem_readout
   logic                       in1;
   logic                       need0;
   logic                       need1;
-  logic        [  LdRowW-1:0] row0;
-  logic        [  LdRowW-1:0] row1;
+  logic        [    RowW-1:0] row0;
+  logic        [    RowW-1:0] row1;
   logic                       taken0;
   logic                       taken1;
   logic                       hit0;
@@ -207,8 +220,8 @@ module ncv_mem_readout
     in1    = rel1 >= 0 && rel1 < $signed({1'b0, info.row_count});
     need0  = in0 && !walked;
     need1  = in1 && !walked && info.base_offset != '0;
-    row0   = info.first_row + LdRowW'(rel0);
-    row1   = row0 + LdRowW'(1);
+    row0   = RowW'(info.first_row) + RowW'(rel0);
+    row1   = row0 + RowW'(1);
     taken0 = rel0 < $signed({1'b0, head_rows});
     taken1 = rel1 < $signed({1'b0, head_rows});
     hit0   = deliver_valid_i && !deliver_err_i && deliver_row_i == row0;
@@ -375,11 +388,11 @@ module ncv_mem_readout
   // the flush search
   logic [RowCntW-1:0] free_kept;
 
-  assign free_kept = RowCntW'(LdRows) + free_total_q + go_step;
+  assign free_kept = RowCntW'(Rows) + free_total_q + go_step;
 
   always_comb begin
     if (head_flush) begin
-      rows_free_base = RowCntW'(LdRows);
+      rows_free_base = RowCntW'(Rows);
     end else if (load_flush) begin
       rows_free_base = free_kept - flush_total;
     end else begin
@@ -389,27 +402,29 @@ module ncv_mem_readout
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rows_free_q <= RowCntW'(LdRows);
+      rows_free_q <= RowCntW'(Rows);
     end else begin
       rows_free_q <= rows_free_base;
     end
   end
 
-  assign lsu_rsp_o.rows_free = rows_free_q;
-  assign lsu_rsp_o.row_tail  = alloc_total[LdRowW-1:0];
+  assign lsu_rsp_o.rows_free = (LdRowW + 1)'(rows_free_q);
+  assign lsu_rsp_o.row_tail  = LdRowW'(alloc_total[RowW-1:0]);
 
   // ==========================================================================
   // Strided assembly
   // ==========================================================================
 
-  ras_event_t              g_event;
-  ras_event_t              wb_event;
-  logic                    g_rd_en;
-  logic       [LdRowW-1:0] g_rd_row;
+  ras_event_t            g_event;
+  ras_event_t            wb_event;
+  logic                  g_rd_en;
+  logic       [RowW-1:0] g_rd_row;
 
   // A flush of the head load restarts the assembly in its own cycle, so the
   // walk does not wait for the flush compare
-  ncv_mem_ldgather u_gather (
+  ncv_mem_ldgather #(
+      .Cfg(Cfg)
+  ) u_gather (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .active_i       (count != '0 && walked),
@@ -426,7 +441,7 @@ module ncv_mem_readout
       .base_offset_i  (info.base_offset),
       .stride_low_i   (info.stride_low),
       .stride_small_i (info.stride_small),
-      .first_row_i    (info.first_row),
+      .first_row_i    (RowW'(info.first_row)),
       .last_seen_i    (head_last_seen),
       .rows_alloc_i   (head_rows),
       .fault_valid_i  (head_fault.valid),
@@ -441,7 +456,7 @@ module ncv_mem_readout
       .record_bank_i  (cur_bank),
       .record_elem_i  (req_i.elem_first),
       .record_piece_i (req_i.piece),
-      .record_row_i   (req_i.row),
+      .record_row_i   (RowW'(req_i.row)),
       .record_offset_i(req_i.offset),
       .record_clear_i (record_clear),
       .buf_rd_en_o    (g_rd_en),
@@ -497,7 +512,7 @@ module ncv_mem_readout
         fill0: need0 && (row_fill_i[row0] || hit0),
         fill1: need1 && (row_fill_i[row1] || hit1),
         count0: info.base_offset == '0 || rel0 == 8'sd0 || ro_k_q == '0,
-        row0: row0,
+        row0: LdRowW'(row0),
         sel_load: sel_load,
         sel_ones: sel_ones,
         old: old_head,
@@ -510,7 +525,9 @@ module ncv_mem_readout
     };
   end
 
-  ncv_mem_ldwb u_wb (
+  ncv_mem_ldwb #(
+      .Cfg(Cfg)
+  ) u_wb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .go_i          (ro_go),
@@ -535,12 +552,12 @@ module ncv_mem_readout
   // both asynchronously and synchronously.
   /* verilator lint_off SYNCASYNCNET */
   a_rows_in_ring :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_free_q <= RowCntW'(LdRows))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_free_q <= RowCntW'(Rows))
   else $error("load rows over-allocated");
 
   a_rows_free_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rows_free_q == RowCntW'(LdRows) - (alloc_total - free_total_q))
+      rows_free_q == RowCntW'(Rows) - (alloc_total - free_total_q))
   else $error("free row counter differs from the ring counts");
 
   a_alloc_within_free :

@@ -7,7 +7,11 @@ module ncv_mem_staq
   import ncv_pkg::*;
   import ncv_lsu_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg     = NcvCfg,
+    localparam int unsigned AqDepth = Cfg.store_addr_entries,
+    localparam int unsigned AqW     = $clog2(AqDepth)
+) (
     input logic clk_i,
     input logic rst_ni,
 

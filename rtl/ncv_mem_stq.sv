@@ -7,7 +7,15 @@ module ncv_mem_stq
   import ncv_pkg::*;
   import ncv_lsu_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg     = NcvCfg,
+    localparam int unsigned StSlots = Cfg.rob_entries,
+    localparam int unsigned StSlotW = $clog2(StSlots),
+    localparam int unsigned StBeats = Cfg.store_beats,
+    localparam int unsigned StBeatW = $clog2(StBeats),
+    localparam int unsigned AqDepth = Cfg.store_addr_entries,
+    localparam int unsigned AqW     = $clog2(AqDepth)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -305,7 +313,9 @@ module ncv_mem_stq
   st_aq_entry_t aq_rd;
   logic         aq_rd_en;
 
-  ncv_mem_staq u_aq (
+  ncv_mem_staq #(
+      .Cfg(Cfg)
+  ) u_aq (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .wr_i     (req_take && req_entry),
@@ -668,7 +678,7 @@ module ncv_mem_stq
       .push_ready_o(job_push_ready),
       .push_data_i(
       '{
-          slot: aq_read_q.slot,
+          slot: st_slot_t'(aq_read_q.slot),
           block: aq_rd.block,
           beats_m1: aq_rd.beats_m1,
           vbeat: aq_rd.vbeat,
@@ -692,7 +702,7 @@ module ncv_mem_stq
   always_comb begin
     for (int s = 0; s < StSlots; s++) begin
       jobs_left[s] = !(aq_read_q.valid && aq_read_q.slot == slot_t'(s))
-                     && !(job_pop_valid && job_head.slot == slot_t'(s))
+                     && !(job_pop_valid && slot_t'(job_head.slot) == slot_t'(s))
                      && !(job_count == 2'd2);
     end
   end

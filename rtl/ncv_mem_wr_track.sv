@@ -5,9 +5,12 @@
 
 module ncv_mem_wr_track
   import ncv_pkg::*;
-  import ncv_mem_pkg::*;
 #(
-    localparam int unsigned IdW = $clog2(NumWriteIds)
+    parameter  ncv_cfg_t    Cfg      = NcvCfg,
+    localparam int unsigned WriteIds = Cfg.write_ids,
+    localparam int unsigned IdW      = $clog2(WriteIds),
+    localparam int unsigned StSlots  = Cfg.rob_entries,
+    localparam int unsigned StSlotW  = $clog2(StSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,23 +52,23 @@ module ncv_mem_wr_track
     logic [IdW-1:0] order;
   } track_t;
 
-  track_t [NumWriteIds-1:0]           track_q;
-  logic   [NumWriteIds-1:0][CntW-1:0] id_cnt_q;
-  logic   [NumWriteIds-1:0]           track_free;
-  logic   [        IdW-1:0]           track_pick;
-  logic                               b_hit;
-  logic   [        IdW-1:0]           issue_order;
+  track_t [WriteIds-1:0]           track_q;
+  logic   [WriteIds-1:0][CntW-1:0] id_cnt_q;
+  logic   [WriteIds-1:0]           track_free;
+  logic   [     IdW-1:0]           track_pick;
+  logic                            b_hit;
+  logic   [     IdW-1:0]           issue_order;
 
   // The pool grants no ID in a cycle with an expiry and holds at most as many
   // writes as there are entries, so the entry and the order of a new write
   // come from registered state.
   always_comb begin
     track_free = '0;
-    for (int t = 0; t < NumWriteIds; t++) begin
+    for (int t = 0; t < WriteIds; t++) begin
       track_free[t] = !track_q[t].valid;
     end
     track_pick = '0;
-    for (int t = NumWriteIds - 1; t >= 0; t--) begin
+    for (int t = WriteIds - 1; t >= 0; t--) begin
       if (track_free[t]) begin
         track_pick = IdW'(t);
       end
@@ -80,7 +83,7 @@ module ncv_mem_wr_track
       id_cnt_q <= '0;
     end else begin
       // Entries
-      for (int t = 0; t < NumWriteIds; t++) begin
+      for (int t = 0; t < WriteIds; t++) begin
         if (track_q[t].valid && timeout_i && track_q[t].id == timeout_id_i) begin
           track_q[t].valid <= 1'b0;
         end else if (track_q[t].valid && b_valid_i && track_q[t].id == b_id_i) begin
@@ -101,7 +104,7 @@ module ncv_mem_wr_track
       end
 
       // Writes per ID
-      for (int i = 0; i < NumWriteIds; i++) begin
+      for (int i = 0; i < WriteIds; i++) begin
         if (timeout_i && timeout_id_i == IdW'(i)) begin
           id_cnt_q[i] <= '0;
         end else begin
@@ -136,7 +139,7 @@ module ncv_mem_wr_track
     for (int s = 0; s < StSlots; s++) begin
       w_busy_o[s] = w_cnt_q[s] != '0;
     end
-    for (int t = 0; t < NumWriteIds; t++) begin
+    for (int t = 0; t < WriteIds; t++) begin
       if (track_q[t].valid) begin
         b_busy_o[track_q[t].slot] = 1'b1;
       end

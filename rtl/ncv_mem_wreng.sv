@@ -6,7 +6,14 @@
 module ncv_mem_wreng
   import ncv_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg      = NcvCfg,
+    localparam int unsigned StSlots  = Cfg.rob_entries,
+    localparam int unsigned StSlotW  = $clog2(StSlots),
+    localparam int unsigned StBeatW  = $clog2(Cfg.store_beats),
+    localparam int unsigned WriteIds = Cfg.write_ids,
+    localparam int unsigned IdW      = $clog2(WriteIds)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic axi_rst_ni,
@@ -52,11 +59,10 @@ module ncv_mem_wreng
     output ras_event_t buf_event_o,
     output ras_event_t bus_event_o,
 
-    output logic [$clog2(NumWriteIds+1)-1:0] quarantined_o,
-    output logic                             idle_o
+    output logic [$clog2(WriteIds+1)-1:0] quarantined_o,
+    output logic                          idle_o
 );
 
-  localparam int unsigned IdW = $clog2(NumWriteIds);
   localparam int unsigned RegionW = PaddrW - 7;
   localparam int unsigned WqDepth = 4;
 
@@ -103,12 +109,14 @@ module ncv_mem_wreng
   logic                     timeout;
   logic        [   IdW-1:0] event_id;
   logic        [PaddrW-1:0] event_addr;
+  slot_t                    job_slot_in;
 
   // Region mask of the drain job, registered with the job below
-  assign job_info   = info_i[job_i.slot];
-  assign reg_offset = 13'(signed'({1'b0, job_i.vbeat, 5'd0})) - 13'(job_info.base_offset);
-  assign win_lo     = 13'(job_info.vstart) << job_info.eew;
-  assign win_hi     = 13'(lim_i[job_i.slot]) << job_info.eew;
+  assign job_slot_in = slot_t'(job_i.slot);
+  assign job_info    = info_i[job_slot_in];
+  assign reg_offset  = 13'(signed'({1'b0, job_i.vbeat, 5'd0})) - 13'(job_info.base_offset);
+  assign win_lo      = 13'(job_info.vstart) << job_info.eew;
+  assign win_hi      = 13'(lim_i[job_slot_in]) << job_info.eew;
   // An indexed piece is marked with the bytes of its segment in the block,
   // so pieces at one address chain on one ID. Other walked bursts are marked
   // with their whole beats, which only makes the overlap check more
@@ -168,13 +176,13 @@ module ncv_mem_wreng
     if (job_take) begin
       job_q      <= job_i;
       job_info_q <= job_info;
-      job_lim_q  <= lim_i[job_i.slot];
-      job_base_q <= data_base_i[job_i.slot];
+      job_lim_q  <= lim_i[job_slot_in];
+      job_base_q <= data_base_i[job_slot_in];
       job_mask_q <= region_mask;
     end
   end
 
-  assign job_slot = job_valid_q ? StSlots'(1) << job_q.slot : '0;
+  assign job_slot = job_valid_q ? StSlots'(1) << slot_t'(job_q.slot) : '0;
   assign w_busy_o = track_w_busy | job_slot;
 
   assign issue    = job_valid_q && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
@@ -210,8 +218,8 @@ module ncv_mem_wreng
   assign idle_o = ids_idle && !b_valid_q && !job_valid_q;
 
   ncv_mem_wr_ids #(
-      .NumIds   (NumWriteIds),
-      .NumWrites(NumWriteIds)
+      .NumIds   (WriteIds),
+      .NumWrites(WriteIds)
   ) u_ids (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -271,12 +279,14 @@ module ncv_mem_wreng
   // Bursts and responses per store
   // ==========================================================================
 
-  ncv_mem_wr_track u_track (
+  ncv_mem_wr_track #(
+      .Cfg(Cfg)
+  ) u_track (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .issue_i      (issue),
       .issue_id_i   (id),
-      .issue_slot_i (job_q.slot),
+      .issue_slot_i (slot_t'(job_q.slot)),
       .w_done_i     (w_done),
       .w_done_slot_i(w_done_slot),
       .b_valid_i    (b_valid_q),
@@ -313,7 +323,7 @@ module ncv_mem_wreng
       .push_ready_o(wq_ready),
       .push_data_i(
       '{
-          slot: job_q.slot,
+          slot: slot_t'(job_q.slot),
           beats_m1: job_q.beats_m1,
           vbeat: job_q.vbeat,
           walk: job_q.walk,
@@ -379,7 +389,9 @@ module ncv_mem_wreng
   logic                      w_end;
   logic                      w_beat_end;
 
-  ncv_mem_wwalk u_walk (
+  ncv_mem_wwalk #(
+      .Cfg(Cfg)
+  ) u_walk (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .walk_i     (wq_head.walk),
@@ -774,9 +786,15 @@ module ncv_mem_wreng
 
   a_job_record_fixed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_q |-> info_i[job_q.slot] == job_info_q && lim_i[job_q.slot] == job_lim_q
-      && data_base_i[job_q.slot] == job_base_q)
+      job_valid_q |-> info_i[slot_t'(job_q.slot)] == job_info_q
+      && lim_i[slot_t'(job_q.slot)] == job_lim_q
+      && data_base_i[slot_t'(job_q.slot)] == job_base_q)
   else $error("store record changed under a registered job");
+
+  a_b_id_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_i && b_ready_o |-> 32'(b_id_i) < WriteIds)
+  else $error("BID %0d out of range", b_id_i);
 
   a_job_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

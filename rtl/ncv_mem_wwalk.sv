@@ -6,7 +6,10 @@
 module ncv_mem_wwalk
   import ncv_pkg::*;
   import ncv_mem_pkg::*;
-(
+#(
+    parameter  ncv_cfg_t    Cfg     = NcvCfg,
+    localparam int unsigned StBeatW = $clog2(Cfg.store_beats)
+) (
     input logic clk_i,
     input logic rst_ni,
 
