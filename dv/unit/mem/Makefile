@@ -44,14 +44,21 @@ MEM_SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
 # assertions sample rst_ni synchronously by design.
 VFLAGS := --binary -j 2 -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --assert --timing
 
+# The engine bench runs again on the reduced configuration for layout,
+# NCV_REDUCE="rob_entries:8 read_ids:8 write_ids:4 store_beats:32"
+REDUCED := -GCfgRobEntries=8 -GCfgReadIds=8 -GCfgWriteIds=4 -GCfgStoreBeats=32
+
 .PHONY: test
-test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb) $(BUILD_DIR)/mem/Vtb
+test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb) $(BUILD_DIR)/mem/Vtb \
+      $(BUILD_DIR)/mem_reduced/Vtb
 	set -e; for bench in $(BENCHES); do \
 	  $(BUILD_DIR)/$$bench/Vtb | tee $(BUILD_DIR)/$$bench.log; \
 	  grep -q "^PASS ncv_mem_$$bench" $(BUILD_DIR)/$$bench.log; \
 	done
 	$(BUILD_DIR)/mem/Vtb | tee $(BUILD_DIR)/mem.log
 	grep -q "^PASS ncv_mem$$" $(BUILD_DIR)/mem.log
+	$(BUILD_DIR)/mem_reduced/Vtb | tee $(BUILD_DIR)/mem_reduced.log
+	grep -q "^PASS ncv_mem$$" $(BUILD_DIR)/mem_reduced.log
 
 # The memory and VRF models in the testbench update their own records with
 # blocking assignments inside clocked blocks, and read only the fields of the
@@ -61,6 +68,11 @@ TB_FLAGS := -Wno-BLKSEQ -Wno-UNUSEDSIGNAL
 $(BUILD_DIR)/mem/Vtb: $(MEM_SOURCES)
 	mkdir -p $(BUILD_DIR)/mem
 	$(VERILATOR) $(VFLAGS) $(TB_FLAGS) --top-module ncv_mem_tb --Mdir $(BUILD_DIR)/mem -o Vtb $^
+
+$(BUILD_DIR)/mem_reduced/Vtb: $(MEM_SOURCES)
+	mkdir -p $(BUILD_DIR)/mem_reduced
+	$(VERILATOR) $(VFLAGS) $(TB_FLAGS) $(REDUCED) --top-module ncv_mem_tb \
+	  --Mdir $(BUILD_DIR)/mem_reduced -o Vtb $^
 
 $(BUILD_DIR)/%/Vtb: $(COMMON) $(ROOT)/rtl/ncv_mem_%.sv ncv_mem_%_tb.sv
 	mkdir -p $(BUILD_DIR)/$*

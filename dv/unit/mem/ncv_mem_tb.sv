@@ -3,12 +3,39 @@
 // Memory engine tests against a byte-level reference
 // ============================================================================
 
-module ncv_mem_tb;
+module ncv_mem_tb
   import ncv_pkg::*;
   import ncv_lsu_pkg::*;
+#(
+    parameter int unsigned CfgRobEntries = NcvCfg.rob_entries,
+    parameter int unsigned CfgReadIds    = NcvCfg.read_ids,
+    parameter int unsigned CfgWriteIds   = NcvCfg.write_ids,
+    parameter int unsigned CfgLoadBeats  = NcvCfg.load_beats,
+    parameter int unsigned CfgStoreBeats = NcvCfg.store_beats
+);
 
   localparam int unsigned MaxInsns = 64;
   localparam int unsigned GroupBytes = MaxGroup * Vlen / 8;
+
+  // --------------------------------------------------------------------------
+  // Configuration
+  // --------------------------------------------------------------------------
+
+  function automatic ncv_cfg_t bench_cfg();
+    ncv_cfg_t cfg;
+    cfg             = NcvCfg;
+    cfg.rob_entries = CfgRobEntries;
+    cfg.read_ids    = CfgReadIds;
+    cfg.write_ids   = CfgWriteIds;
+    cfg.load_beats  = CfgLoadBeats;
+    cfg.store_beats = CfgStoreBeats;
+    return cfg;
+  endfunction
+
+  localparam ncv_cfg_t Cfg = bench_cfg();
+  localparam int unsigned LdSlots = Cfg.rob_entries;
+  localparam int unsigned Rows = Cfg.load_beats;
+  localparam int unsigned ReadIds = Cfg.read_ids;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -49,7 +76,9 @@ module ncv_mem_tb;
   logic         [    WdogLimitW-1:0] wdog_limit;
   logic                              mem_idle;
 
-  ncv_mem dut (
+  ncv_mem #(
+      .Cfg(Cfg)
+  ) dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .axi_rst_ni          (axi_rst_n),
@@ -132,6 +161,9 @@ module ncv_mem_tb;
     bit              status_seen;
     status_t         status;
     bit              committed;
+    bit              issued;
+    bit              in_table;
+    bit              flushed;
   } insn_t;
 
   insn_t       insns    [MaxInsns];
@@ -392,6 +424,15 @@ module ncv_mem_tb;
     if (rst_n && ld_status_valid) begin
       insns[int'(ld_status.rob_id)].status_seen = 1'b1;
       insns[int'(ld_status.rob_id)].status      = ld_status;
+      insns[int'(ld_status.rob_id)].in_table    = 1'b0;
+    end
+    if (rst_n && flush.valid) begin
+      for (int id = 0; id < MaxInsns; id++) begin
+        if (insns[id].issued && flush_hits(flush, rob_id_t'(id))) begin
+          insns[id].in_table = 1'b0;
+          insns[id].flushed  = 1'b1;
+        end
+      end
     end
     if (rst_n && st_status_valid) begin
       insns[int'(st_status.rob_id)].status_seen = 1'b1;
@@ -585,11 +626,43 @@ module ncv_mem_tb;
   // from the channel contract rather than from the address unit's RTL.
   int unsigned bursts_of[MaxInsns];
 
+  // Loads whose header was taken, counted until their status or a flush.
+  // The load table holds a subset of them.
+  function automatic int loads_in_table();
+    int count;
+    count = 0;
+    for (int id = 0; id < MaxInsns; id++) count += int'(insns[id].in_table);
+    return count;
+  endfunction
+
+  // A load header waits while as many loads are in flight as the load
+  // table holds, as a ROB of that depth would hold the load back. Called
+  // at a falling edge before the header reads the row tail.
+  task automatic wait_load_room();
+    int unsigned start;
+    start = cycle;
+    while (loads_in_table() >= int'(LdSlots)) begin
+      @(negedge clk);
+      if (cycle - start > 20000) begin
+        fail("load table never had room");
+        stop_at_hang();
+      end
+    end
+  endtask
+
   // Called at a falling edge. Ready is sampled just before the rising edge,
   // and the task returns at the falling edge after the transfer was taken.
+  // As in the address unit, a flushed access sends nothing more, and no
+  // rows are taken for an access flushed in the cycle. Flushes are raised
+  // at the falling edge.
   task automatic send(lsu_xfer_t xfer, int rows);
     bit          taken;
+    bit          load_hdr;
+    rob_id_t     rob_id;
     int unsigned start;
+    load_hdr    = xfer.is_insn && !xfer.insn.is_store;
+    rob_id      = xfer.is_insn ? xfer.insn.rob_id : xfer.req.rob_id;
+    if (insns[int'(rob_id)].flushed) return;
     lsu_valid   = 1'b1;
     lsu_xfer    = xfer;
     alloc_valid = rows > 0;
@@ -597,7 +670,11 @@ module ncv_mem_tb;
     start = cycle;
     do begin
       #4;
+      if (flush_hits(flush, rob_id)) alloc_valid = 1'b0;
       taken = lsu_ready;
+      if (taken && load_hdr && !flush_hits(flush, xfer.insn.rob_id)) begin
+        insns[int'(xfer.insn.rob_id)].in_table = 1'b1;
+      end
       @(negedge clk);
       alloc_valid = 1'b0;
       if (cycle - start > 20000) begin
@@ -653,7 +730,9 @@ module ncv_mem_tb;
       hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
     end
 
+    insns[id].issued = 1'b1;
     @(negedge clk);
+    if (!insns[id].is_store) wait_load_room();
     hdr.first_row = insns[id].is_store ? '0 : lsu_rsp.row_tail;
     send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
 
@@ -671,7 +750,7 @@ module ncv_mem_tb;
       send('{is_insn: 1'b0, insn: '0, req: req}, 0);
       return;
     end
-    while (left > 0) begin
+    while (left > 0 && !insns[id].flushed) begin
       n = 4 - int'(vaddr[6:5]);
       if (n > left) n = left;
 
@@ -810,14 +889,16 @@ module ncv_mem_tb;
       hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
     end
 
+    insns[id].issued = 1'b1;
     @(negedge clk);
+    if (!insns[id].is_store) wait_load_room();
     hdr.first_row = insns[id].is_store ? '0 : lsu_rsp.row_tail;
     send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
 
     k       = 0;
     n       = 0;
     faulted = 1'b0;
-    while (k < pieces.size()) begin
+    while (k < pieces.size() && !insns[id].flushed) begin
       block       = pieces[k].block;
       first_elem  = pieces[k].elem;
       first_upper = pieces[k].upper;
@@ -965,13 +1046,15 @@ module ncv_mem_tb;
       hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
     end
 
+    insns[id].issued = 1'b1;
     @(negedge clk);
+    wait_load_room();
     hdr.first_row = lsu_rsp.row_tail;
     send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
 
     faulted  = 1'b0;
     last_row = 0;
-    for (int n = 0; n < pieces.size() && !faulted; n++) begin
+    for (int n = 0; n < pieces.size() && !faulted && !insns[id].flushed; n++) begin
       piece = pieces[n];
       // Rows are taken in generation order
       if (piece.live && !piece.shared) begin
@@ -1010,6 +1093,7 @@ module ncv_mem_tb;
         send_gather_piece(id, held.pop_front(), 1'b0, 0, faulted);
       end
     end
+    if (insns[id].flushed) return;
     if (faulted && pieces[pieces.size()-1].fault && held.size() == 0) begin
       // The fault was the final piece and carried last
       faulted = 1'b0;
@@ -1310,14 +1394,18 @@ module ncv_mem_tb;
   // A load waits for the last of nine older stores, the one it overlaps.
   // Each round moves the oldest store nine slots on, so within eight rounds
   // the overlapped store sits in a slot past the end of the ring while the
-  // oldest is still before it.
+  // oldest is still before it. A table of at most nine slots takes one
+  // store fewer than it holds, which leaves room for the load in a ROB of
+  // that depth.
+  localparam int unsigned WrapStores = (LdSlots > 9) ? 9 : LdSlots - 1;
+
   task automatic test_store_load_order_wrap();
     for (int round = 0; round < 8; round++) begin
       automatic int              stores[$];
       automatic int              ld;
       automatic longint unsigned base;
       base = 64'h3100_0000 + longint'(round) * 64'h1000;
-      for (int n = 0; n < 9; n++) begin
+      for (int n = 0; n < int'(WrapStores); n++) begin
         automatic int st;
         st           = new_insn(1'b1, 3, 1, base + longint'(n) * 64'h100, 1'b0, 0);
         insns[st].vl = 8;
@@ -1325,12 +1413,12 @@ module ncv_mem_tb;
         store_order.push_back(st);
         issue(st);
       end
-      ld           = new_insn(1'b0, 3, 1, base + 64'h810, 1'b0, 0);
+      ld = new_insn(1'b0, 3, 1, base + 64'h100 * (longint'(WrapStores) - 1) + 64'h10, 1'b0, 0);
       insns[ld].vl = 8;
       fork
         issue(ld);
         begin
-          wait_status(stores[8]);
+          wait_status(stores[WrapStores-1]);
           repeat (60) @(posedge clk);
           if (insns[ld].status_seen) begin
             fail($sformatf("round %0d: load completed before the older store was written", round));
@@ -1522,7 +1610,7 @@ module ncv_mem_tb;
     latency = 20;
     repeat (400) @(posedge clk);
     if (insns[ld].status_seen) fail("flushed strided load reported");
-    if (int'(lsu_rsp.rows_free) != LdRows) fail("rows of the strided load not returned");
+    if (int'(lsu_rsp.rows_free) != Rows) fail("rows of the strided load not returned");
     insns[ld].used = 1'b0;
     wait_idle();
     wdog_limit = 16'd8;
@@ -2090,7 +2178,7 @@ module ncv_mem_tb;
       end
       foreach (ids[k]) insns[ids[k]].used = 1'b0;
       wait_idle();
-      if (int'(lsu_rsp.rows_free) != LdRows) fail("rows not returned after the flush");
+      if (int'(lsu_rsp.rows_free) != Rows) fail("rows not returned after the flush");
       test_loads(2, 1'b1);
     end
   endtask
@@ -2124,7 +2212,7 @@ module ncv_mem_tb;
       if (insns[ids[3]].status_seen) fail($sformatf("flushed load %0d reported", ids[3]));
       foreach (ids[k]) insns[ids[k]].used = 1'b0;
       wait_idle();
-      if (int'(lsu_rsp.rows_free) != LdRows) fail("rows not returned after the flush");
+      if (int'(lsu_rsp.rows_free) != Rows) fail("rows not returned after the flush");
     end
     test_loads(2, 1'b1);
   endtask
@@ -2216,7 +2304,7 @@ module ncv_mem_tb;
     repeat (300) @(posedge clk);
     if (insns[ld].status_seen) fail("flushed load reported");
     if (aw_seen != aw_allowed) fail("flushed store reached AW");
-    if (int'(lsu_rsp.rows_free) != LdRows) fail("rows not returned by the flush");
+    if (int'(lsu_rsp.rows_free) != Rows) fail("rows not returned by the flush");
     insns[st].used = 1'b0;
     insns[ld].used = 1'b0;
     wait_idle();
@@ -2231,7 +2319,13 @@ module ncv_mem_tb;
   // or with no beat in, and half of the flushes come in the cycle that
   // commits the kept store. A fourth store follows and every kept store
   // must reach memory. Over the rounds the slot ring, the address queue and
-  // the data buffer wrap many times.
+  // the data buffer wrap many times. The data of the first three stores
+  // must fit the data buffer together, because the first commits only after
+  // the second has sent its status, so a smaller buffer takes smaller kept
+  // stores.
+  localparam int unsigned KeptLmulLog = (Cfg.store_beats >= 64) ? 3
+                                        : $clog2((Cfg.store_beats - MaxGroupBeats) / 4);
+
   task automatic test_store_flush_accounting(int rounds);
     for (int round = 0; round < rounds; round++) begin
       automatic int ids       [4];
@@ -2239,7 +2333,7 @@ module ncv_mem_tb;
       automatic int stop      = $urandom_range(15);
       automatic bit in_commit = 1'($urandom_range(1));
       for (int k = 0; k < 4; k++) begin
-        automatic int lmul   = (k == 2) ? 8 : 1 << $urandom_range(3);
+        automatic int lmul   = (k == 2) ? 8 : 1 << $urandom_range(KeptLmulLog);
         automatic int region = (4 * round + k) % 64;
         ids[k] = new_insn(1'b1, $urandom_range(3), lmul,
                           64'h1020_0000 + longint'(region) * 64'h1000
@@ -2360,7 +2454,8 @@ module ncv_mem_tb;
   end
 
   // Loads that start 32 bytes before a page need two single-beat reads
-  // each, so 48 reads outstanding take 24 loads in the load table
+  // each, so 48 reads outstanding take 24 loads in the load table. A
+  // smaller table and pool fill every read ID with fewer.
   task automatic test_many_loads();
     int ids[$];
     wdog_limit = 16'd64;
@@ -2378,7 +2473,9 @@ module ncv_mem_tb;
       check_load(ids[i]);
       insns[ids[i]].used = 1'b0;
     end
-    if (reads_max < 48) fail($sformatf("%0d reads outstanding from 24 loads, expected 48", reads_max));
+    if (reads_max < ReadIds) begin
+      fail($sformatf("%0d reads outstanding from 24 loads, expected %0d", reads_max, ReadIds));
+    end
     wait_idle();
     latency    = 20;
     wdog_limit = 16'd8;
@@ -2399,8 +2496,8 @@ module ncv_mem_tb;
     wait_status(id);
     check_load(id);
     insns[id].used = 1'b0;
-    if (reads_max < NumReadIds) begin
-      fail($sformatf("%0d reads outstanding from one load, expected %0d", reads_max, NumReadIds));
+    if (reads_max < ReadIds) begin
+      fail($sformatf("%0d reads outstanding from one load, expected %0d", reads_max, ReadIds));
     end
     wait_idle();
     latency    = 20;
@@ -2419,9 +2516,17 @@ module ncv_mem_tb;
         insns[ids[k]].vl = 64;
       end
       err_block[(insns[ids[round%3]].base>>5)+longint'($urandom_range(15))] = 1'b1;
+
+      // The forked process gets its own copy of faulting in this simulator,
+      // so it reads the statuses from the records. A load behind the fault
+      // is not issued, and one flushed while it is issued stops.
       fork
         for (int k = 0; k < 4; k++) begin
-          if (faulting < 0) issue(ids[k]);
+          automatic bit behind_fault = 1'b0;
+          for (int j = 0; j < k; j++) begin
+            if (insns[ids[j]].status_seen && insns[ids[j]].status.exc) behind_fault = 1'b1;
+          end
+          if (!behind_fault) issue(ids[k]);
         end
       join_none
       for (int k = 0; k < 4 && faulting < 0; k++) begin
@@ -2519,7 +2624,7 @@ module ncv_mem_tb;
     for (int b = 0; b < 8; b++) word[8*b+:8] = insns[id].data[8+b];
     hits = 0;
     for (int bank = 0; bank < 2; bank++) begin
-      for (int row = 0; row < int'(NcvCfg.store_beats / 2); row++) begin
+      for (int row = 0; row < int'(Cfg.store_beats / 2); row++) begin
         if (stq_lane1(bank, row) == word) begin
           stq_flip_lane1(bank, row);
           hits++;
@@ -2668,7 +2773,7 @@ module ncv_mem_tb;
     hits = 0;
     for (int t = 0; t < 2000 && hits == 0; t++) begin
       @(posedge clk);
-      for (int row = 0; row < int'(LdRows); row++) begin
+      for (int row = 0; row < int'(Rows); row++) begin
         if (ldb_row(row)[72*word_index+:64] == word) begin
           hits++;
           found_row = row;
@@ -2727,7 +2832,7 @@ module ncv_mem_tb;
     hits = 0;
     for (int t = 0; t < 2000 && hits == 0; t++) begin
       @(posedge clk);
-      for (int row = 0; row < int'(LdRows); row++) begin
+      for (int row = 0; row < int'(Rows); row++) begin
         if (ldb_row(row)[72*word_index+:64] == word) begin
           hits++;
           found_row = row;
@@ -2870,6 +2975,8 @@ module ncv_mem_tb;
     for (int p = 0; p < NumPhysRegs; p++) begin
       for (int b = 0; b < 64; b++) vrf_model[p][8*b+:8] = 8'($urandom);
     end
+    $display("CONFIG rob_entries=%0d read_ids=%0d write_ids=%0d load_beats=%0d store_beats=%0d",
+             Cfg.rob_entries, Cfg.read_ids, Cfg.write_ids, Cfg.load_beats, Cfg.store_beats);
     repeat (4) @(posedge clk);
     #1;
     rst_n     = 1'b1;
