@@ -1388,3 +1388,65 @@ the targets of the verification plan, section 5.
    * - vluxei64 at LMUL 8, 1024 elements over 1 MiB, memory engines alone
      - 1117 cycles
      - ``make unit-mem``
+
+9.8 Sizes from the configuration
+--------------------------------
+
+The memory engines take their table, buffer and ID sizes from their ``Cfg``
+parameter, which every sub-module receives. The default configuration gives
+the sizes stated in the sections above. Every other field of ``Cfg`` must
+keep its ``NcvCfg`` value, and the ports keep the types of the default
+configuration, so ROB IDs, AXI IDs and load rows cross them at full width.
+An elaboration error stops any configuration outside the values below.
+
+.. list-table:: Sizes taken from Cfg
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Field
+     - Sizes
+     - Values
+   * - ``rob_entries``
+     - Load table and store table slots, W bursts per store slot
+     - Power of two, 2 to 32
+   * - ``read_ids``
+     - Read ID pool
+     - 2 to 48
+   * - ``write_ids``
+     - Write ID pool and write tracking
+     - 2 to 16
+   * - ``load_beats``
+     - Load buffer rows
+     - 64
+   * - ``store_beats``
+     - Store data buffer
+     - Power of two, 16 to 64
+   * - ``store_addr_entries``
+     - Address queue
+     - Multiple of 128, at least 512
+
+The tables keep whole ROB IDs in their entries and find a flush by comparing
+them, so a table with fewer slots than the ROB of the default handles every
+ID the ports can carry. A ROB of the same depth never sends a load header to
+a full load table (assertion ``a_hdr_room``), and a store header waits for a
+free slot as at full size. A smaller ID pool drives its IDs on ARID and AWID
+with the upper bits zero, and every response must carry an ID the pool has
+issued (assertions ``a_r_id_range`` and ``a_b_id_range``).
+
+Two sizes cannot be reduced. A destination beat of 8-bit elements leaves
+the read-out only once its 32 elements are in, and each element can take
+two rows, so the row ring must hold 64 rows. A store drains only after its
+commit, which waits for its last request, so the address queue must hold
+one entry for every data byte of a register group. For the same reason the
+data buffer must hold the 16 beats of a whole group.
+
+The buffers stay in the same macros at every size. A data buffer of 32
+beats has 16 words per bank, which ``ncv_ram_1r1w`` places in the lower
+half of the same seven fakeregfile_32x46 columns, so a reduced unit keeps
+its 60 macros and leaves the upper words unused.
+
+The unit testbench runs at the default configuration and at a reduced one
+for layout (rob_entries 8, read_ids 8, write_ids 4, store_beats 32). The
+reduced run keeps at most eight loads in flight, as a ROB of eight entries
+would, and expects 8 reads outstanding where the default run expects 48.
+Its stream figures are lower and are not targets.

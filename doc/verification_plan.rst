@@ -550,7 +550,9 @@ make target that runs each one.
      - Memory engines against a byte-level reference (load hold, faults,
        watchdog, memory idle, ``flush_ring_wrap``,
        ``store_flush_accounting``, lost reads that expire under R traffic in
-       ``read_expiry``), and the read and write ID pools
+       ``read_expiry``), at the default configuration and again at the
+       reduced one of microarchitecture section 9.8, and the read and write
+       ID pools
    * - ``unit-perm``
      - ``perm_tb``, ``fadd_tb``
      - Random permutation, mask, slide, reduction and flush runs against
