@@ -45,18 +45,20 @@ MEM_SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
 VFLAGS := --binary -j 2 -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --assert --timing
 
 # The engine bench runs again on the reduced configuration for layout,
-# NCV_REDUCE="rob_entries:8 read_ids:8 write_ids:4 store_beats:32"
+# NCV_REDUCE="rob_entries:8 read_ids:8 write_ids:4 store_beats:32". Its
+# build waits until the default run has passed, so a failing run ends the
+# test without it.
 REDUCED := -GCfgRobEntries=8 -GCfgReadIds=8 -GCfgWriteIds=4 -GCfgStoreBeats=32
 
 .PHONY: test
-test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb) $(BUILD_DIR)/mem/Vtb \
-      $(BUILD_DIR)/mem_reduced/Vtb
+test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb) $(BUILD_DIR)/mem/Vtb
 	set -e; for bench in $(BENCHES); do \
 	  $(BUILD_DIR)/$$bench/Vtb | tee $(BUILD_DIR)/$$bench.log; \
 	  grep -q "^PASS ncv_mem_$$bench" $(BUILD_DIR)/$$bench.log; \
 	done
 	$(BUILD_DIR)/mem/Vtb | tee $(BUILD_DIR)/mem.log
 	grep -q "^PASS ncv_mem$$" $(BUILD_DIR)/mem.log
+	$(MAKE) --no-print-directory $(BUILD_DIR)/mem_reduced/Vtb
 	$(BUILD_DIR)/mem_reduced/Vtb | tee $(BUILD_DIR)/mem_reduced.log
 	grep -q "^PASS ncv_mem$$" $(BUILD_DIR)/mem_reduced.log
 
