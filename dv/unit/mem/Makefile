@@ -44,6 +44,12 @@ MEM_SOURCES := $(ROOT)/rtl/ncv_pkg.sv \
 # assertions sample rst_ni synchronously by design.
 VFLAGS := --binary -j 2 -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --assert --timing
 
+# The engine bench runs again on the reduced configuration for layout,
+# NCV_REDUCE="rob_entries:8 read_ids:8 write_ids:4 store_beats:32". Its
+# build waits until the default run has passed, so a failing run ends the
+# test without it.
+REDUCED := -GCfgRobEntries=8 -GCfgReadIds=8 -GCfgWriteIds=4 -GCfgStoreBeats=32
+
 .PHONY: test
 test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb) $(BUILD_DIR)/mem/Vtb
 	set -e; for bench in $(BENCHES); do \
@@ -52,6 +58,9 @@ test: $(foreach bench,$(BENCHES),$(BUILD_DIR)/$(bench)/Vtb) $(BUILD_DIR)/mem/Vtb
 	done
 	$(BUILD_DIR)/mem/Vtb | tee $(BUILD_DIR)/mem.log
 	grep -q "^PASS ncv_mem$$" $(BUILD_DIR)/mem.log
+	$(MAKE) --no-print-directory $(BUILD_DIR)/mem_reduced/Vtb
+	$(BUILD_DIR)/mem_reduced/Vtb | tee $(BUILD_DIR)/mem_reduced.log
+	grep -q "^PASS ncv_mem$$" $(BUILD_DIR)/mem_reduced.log
 
 # The memory and VRF models in the testbench update their own records with
 # blocking assignments inside clocked blocks, and read only the fields of the
@@ -61,6 +70,11 @@ TB_FLAGS := -Wno-BLKSEQ -Wno-UNUSEDSIGNAL
 $(BUILD_DIR)/mem/Vtb: $(MEM_SOURCES)
 	mkdir -p $(BUILD_DIR)/mem
 	$(VERILATOR) $(VFLAGS) $(TB_FLAGS) --top-module ncv_mem_tb --Mdir $(BUILD_DIR)/mem -o Vtb $^
+
+$(BUILD_DIR)/mem_reduced/Vtb: $(MEM_SOURCES)
+	mkdir -p $(BUILD_DIR)/mem_reduced
+	$(VERILATOR) $(VFLAGS) $(TB_FLAGS) $(REDUCED) --top-module ncv_mem_tb \
+	  --Mdir $(BUILD_DIR)/mem_reduced -o Vtb $^
 
 $(BUILD_DIR)/%/Vtb: $(COMMON) $(ROOT)/rtl/ncv_mem_%.sv ncv_mem_%_tb.sv
 	mkdir -p $(BUILD_DIR)/$*
