@@ -22,6 +22,8 @@ PNR_UNITS    := ncv_ras ncv_rob ncv_agu ncv_mem ncv_rename ncv_dispatch \
 PNR_REDUCE_ncv_rob   := rob_entries:16
 PNR_REDUCE_ncv_agu   := tlb_entries:4 tlb_misses:1
 PNR_REDUCE_ncv_issue := queue_entries:2 stream_beats:2 sequencer_slots:2
+PNR_REDUCE_ncv_perm  := lanes:1
+PNR_REDUCE_ncv_mem   := rob_entries:8 read_ids:8 write_ids:4 store_beats:32
 PNR_REDUCE_ncv_ialu  := lanes:1
 PNR_REDUCE_ncv_fpu   := lanes:1
 
