@@ -175,6 +175,7 @@ module ncv_agu
   logic            hdr_sent_q;
   logic            gen_done_q;
   logic            fault_q;
+  logic            note_sent_q;
   logic            resume_q;
 
   logic            flush_cur;
@@ -185,6 +186,9 @@ module ncv_agu
   logic      [2:0] burst_beats;
   logic            final_burst;
   logic            poison_kind;
+  logic            run_note;
+  logic            note_fire;
+  logic            run_split;
 
   assign flush_cur = cur_valid_q && flush_hits(flush_i, hdr_q.rob_id);
 
@@ -194,19 +198,28 @@ module ncv_agu
       hdr_sent_q  <= 1'b0;
       gen_done_q  <= 1'b0;
       fault_q     <= 1'b0;
+      note_sent_q <= 1'b0;
       resume_q    <= 1'b0;
     end else if (accept) begin
       cur_valid_q <= !flush_hits(flush_i, uop_i.rob_id);
       hdr_sent_q  <= 1'b0;
       gen_done_q  <= 1'b0;
       fault_q     <= 1'b0;
+      note_sent_q <= 1'b0;
       resume_q    <= (uop.vstart != '0);
     end else begin
       resume_q <= 1'b0;
       if (last_load || flush_cur) cur_valid_q <= 1'b0;
       if (hdr_fire) hdr_sent_q <= 1'b1;
-      if (gen_fire && final_burst) gen_done_q <= 1'b1;
-      if (fault_load || (gen_fire && poison_kind)) fault_q <= 1'b1;
+      if (gen_fire && final_burst && !run_note) gen_done_q <= 1'b1;
+      if (note_fire) note_sent_q <= 1'b1;
+      if (gen_fire && note_sent_q) note_sent_q <= 1'b0;
+      // A note with a body to follow leaves the walk open, although the
+      // channel reports it as a fault
+      if ((fault_load && !note_fire) || (gen_fire && poison_kind && !(run_note && run_split))
+          || (gen_fire && note_sent_q)) begin
+        fault_q <= 1'b1;
+      end
     end
   end
 
@@ -234,6 +247,7 @@ module ncv_agu
   logic                          mask_ready;
   logic        [       Vlen-1:0] mask_bits;
   logic        [  MaskWords-1:0] word_poison;
+  logic        [  MaskWords-1:0] word_live_poison;
   logic        [       Vlen-1:0] elem_live;
   logic        [       Vlen-1:0] elem_poison;
   logic        [MaxWinBeats-1:0] beat_live;
@@ -242,28 +256,29 @@ module ncv_agu
   ncv_agu_mask #(
       .WinBeats(MaxWinBeats)
   ) u_mask (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (accept),
-      .masked_i      (uop.masked && !empty_in),
-      .window_i      (window_in),
-      .stop_i        (flush_cur),
-      .read_i        (cur_valid_q && hdr_q.masked && !single_q),
-      .v0_preg_i     (v0_preg_q),
-      .eew_i         (hdr_q.eew),
-      .base_offset_i (hdr_q.base_offset),
-      .rd_valid_o    (mask_rd_valid),
-      .rd_req_o      (mask_rd_req),
-      .rd_gnt_i      (rd_gnt_i),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_i      (rd_rsp_i),
-      .ready_o       (mask_ready),
-      .mask_o        (mask_bits),
-      .word_poison_o (word_poison),
-      .live_o        (elem_live),
-      .poison_o      (elem_poison),
-      .beat_live_o   (beat_live),
-      .beat_poison_o (beat_poison)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (accept),
+      .masked_i          (uop.masked && !empty_in),
+      .window_i          (window_in),
+      .stop_i            (flush_cur),
+      .read_i            (cur_valid_q && hdr_q.masked && !single_q),
+      .v0_preg_i         (v0_preg_q),
+      .eew_i             (hdr_q.eew),
+      .base_offset_i     (hdr_q.base_offset),
+      .rd_valid_o        (mask_rd_valid),
+      .rd_req_o          (mask_rd_req),
+      .rd_gnt_i          (rd_gnt_i),
+      .rd_rsp_valid_i    (rd_rsp_valid_i),
+      .rd_rsp_i          (rd_rsp_i),
+      .ready_o           (mask_ready),
+      .mask_o            (mask_bits),
+      .word_poison_o     (word_poison),
+      .word_live_poison_o(word_live_poison),
+      .live_o            (elem_live),
+      .poison_o          (elem_poison),
+      .beat_live_o       (beat_live),
+      .beat_poison_o     (beat_poison)
   );
 
   // The two mask beats go first, then the index beats
@@ -316,6 +331,9 @@ module ncv_agu
   logic signed [RegOffsetW-1:0] reg_offset;
   logic                         elem_found;
   elem_idx_t                    elem_low;
+  elem_idx_t                    poison_elem;
+  elem_idx_t                    run_fault_elem;
+  logic        [           2:0] body_beats;
 
   // Strided and indexed walks
   assign walk_valid = indexed_q ? index_valid : stride_valid;
@@ -345,6 +363,7 @@ module ncv_agu
       .row_count_i  (hdr_in.row_count),
       .nf_i         (uop.mem.nf),
       .start_eew_i  (uop.vd.eew),
+      .size_i       (size_in),
       .busy_i       (cur_valid_q),
       .resume_i     (resume_q),
       .single_i     (single_q),
@@ -354,9 +373,11 @@ module ncv_agu
       .eew_i        (hdr_q.eew),
       .base_offset_i(hdr_q.base_offset),
       .vstart_i     (hdr_q.vstart),
-      .take_i       (gen_fire),
+      .take_i       (gen_fire && !run_note),
+      .note_i       (note_fire),
       .live_i       (elem_live),
       .poison_i     (elem_poison),
+      .word_poison_i(word_live_poison),
       .beat_live_i  (beat_live),
       .beat_poison_i(beat_poison),
       .vaddr_o      (run_vaddr),
@@ -367,12 +388,15 @@ module ncv_agu
       .poison_o     (run_poison),
       .range_valid_o(range_valid),
       .found_o      (elem_found),
-      .low_o        (elem_low)
+      .low_o        (elem_low),
+      .poison_elem_o(poison_elem),
+      .split_o      (run_split),
+      .body_beats_o (body_beats)
   );
 
   assign final_burst  = single_q || (element_q ? walk_final : run_final);
   assign burst_live   = element_q ? walk_live : run_live;
-  assign burst_poison = element_q ? walk_poison : run_poison;
+  assign burst_poison = element_q ? walk_poison : run_poison && !note_sent_q;
   assign gen_vaddr    = element_q ? walk_vaddr : run_vaddr;
 
   // --------------------------------------------------------------------------
@@ -525,6 +549,12 @@ module ncv_agu
   // the header's row count, but only the final one is sent, as a skip
   // carrying last. Indexed pieces take a row only for a read of their own,
   // and an indexed walk ends with the first piece after a fault.
+  //
+  // A unit-stride burst with a poisoned mask bit goes first as a fault note,
+  // which takes no rows and is never last. The walk then offers the burst
+  // again: as its body when clean active elements lie below the fault, and
+  // otherwise as a drop. The note comes first, so the memory engines know
+  // the fault before any row of the body is read out.
   logic              takes_row;
   logic [LdRowW-1:0] shared_row_q;
   logic              drop_only;
@@ -537,10 +567,13 @@ module ncv_agu
   logic              dest_ok;
   logic              gen_try;
   logic              hdr_ok;
+  logic [       2:0] req_beats;
 
   assign fault_any = fault_q || miss_fault;
   assign drop_only = !single_q && fault_any && !final_burst;
   assign poison_kind = !single_q && !fault_any && burst_live && burst_poison;
+  assign run_note = poison_kind && !element_q;
+  assign note_fire = gen_fire && run_note;
   assign no_xlate = single_q || fault_any || !burst_live || burst_poison || shared;
   assign to_out = !drop_only && (no_xlate || tlb_hit);
   // An ordered piece waits until no lower piece is parked
@@ -562,16 +595,20 @@ module ncv_agu
   assign gen_fire = gen_try && rows_ok && dest_ok && !(need_quiet && miss_live);
   assign park = gen_fire && !drop_only && !to_out;
 
+  // A body sends the beats below its fault and takes the rows of the burst
+  assign req_beats = note_sent_q ? body_beats : burst_beats;
+  assign run_fault_elem = (run_note && run_split) ? poison_elem : elem_low;
+
   always_comb begin
     gen_req            = '0;
     gen_req.rob_id     = hdr_q.rob_id;
     gen_req.is_store   = hdr_q.is_store;
     gen_req.paddr      = {tlb_ppn, gen_vaddr[PageOffsetW-1:5], 5'd0};
-    gen_req.beats_m1   = 2'(burst_beats - 3'd1);
+    gen_req.beats_m1   = 2'(req_beats - 3'd1);
     gen_req.reg_offset = reg_offset;
     gen_req.row        = hdr_q.is_store ? '0 : (shared ? shared_row_q : lsu_rsp_i.row_tail);
-    gen_req.fault_elem = element_q ? walk_low : elem_low;
-    gen_req.last       = final_burst;
+    gen_req.fault_elem = element_q ? walk_low : run_fault_elem;
+    gen_req.last       = final_burst && !run_note;
     gen_req.elem_first = element_q ? walk_first : '0;
     gen_req.upper      = element_q && (walk_piece != '0);
     gen_req.piece      = element_q ? walk_piece : '0;
@@ -596,7 +633,7 @@ module ncv_agu
     end
   end
 
-  assign row_alloc_valid_o = gen_fire && !hdr_q.is_store && !single_q && takes_row;
+  assign row_alloc_valid_o = gen_fire && !hdr_q.is_store && !single_q && takes_row && !run_note;
   assign row_alloc_count_o = burst_beats;
 
   always_ff @(posedge clk_i) begin
@@ -681,6 +718,16 @@ module ncv_agu
   live_burst_has_element_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     gen_fire && !single_q && !element_q && !fault_any && burst_live |-> elem_found);
+
+  // A note with a body faults above a clean active element, and the body
+  // keeps at least one beat of its burst
+  note_above_clean_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    note_fire && run_split |-> poison_elem > elem_low);
+
+  body_in_burst_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gen_fire && note_sent_q && !fault_any |-> body_beats inside {[3'd1 : burst_beats]});
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

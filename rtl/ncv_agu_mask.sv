@@ -34,6 +34,7 @@ module ncv_agu_mask
     output logic                     ready_o,
     output logic [         Vlen-1:0] mask_o,
     output logic [Vlen/LaneBits-1:0] word_poison_o,
+    output logic [Vlen/LaneBits-1:0] word_live_poison_o,
     output logic [         Vlen-1:0] live_o,
     output logic [         Vlen-1:0] poison_o,
     output logic [     WinBeats-1:0] beat_live_o,
@@ -60,6 +61,7 @@ module ncv_agu_mask
   logic                           ready_q;
   logic      [          Vlen-1:0] mask_q;
   logic      [     MaskWords-1:0] word_poison_q;
+  logic      [     MaskWords-1:0] word_live_poison_q;
   logic      [          Vlen-1:0] live_q;
   logic      [      WinBeats-1:0] beat_live_q;
   logic      [      WinBeats-1:0] beat_poison_q;
@@ -124,6 +126,7 @@ module ncv_agu_mask
   logic [ BeatBytes-1:0] low_part;
   logic [  WinBeats-1:0] beat_live_d;
   logic [  WinBeats-1:0] beat_poison_d;
+  logic [ MaskWords-1:0] word_live_poison_d;
 
   always_comb begin
     for (int e = 0; e < Vlen; e++) begin
@@ -136,6 +139,9 @@ module ncv_agu_mask
     end
     for (int j = 0; j < BeatBytes; j++) begin
       low_part[j] = (6'(j) + 6'(base_offset_i)) < 6'(BeatBytes);
+    end
+    for (int w = 0; w < MaskWords; w++) begin
+      word_live_poison_d[w] = |elem_poison[LaneBits*w+:LaneBits];
     end
   end
 
@@ -158,21 +164,24 @@ module ncv_agu_mask
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      live_q <= window_i;
+      live_q             <= window_i;
+      word_live_poison_q <= '0;
     end else if (calc_q) begin
-      live_q        <= elem_masked;
-      beat_live_q   <= beat_live_d;
-      beat_poison_q <= beat_poison_d;
+      live_q             <= elem_masked;
+      word_live_poison_q <= word_live_poison_d;
+      beat_live_q        <= beat_live_d;
+      beat_poison_q      <= beat_poison_d;
     end
   end
 
-  assign ready_o       = ready_q;
-  assign mask_o        = mask_q;
-  assign word_poison_o = word_poison_q;
-  assign live_o        = live_q;
-  assign poison_o      = elem_poison;
-  assign beat_live_o   = beat_live_q;
-  assign beat_poison_o = beat_poison_q;
+  assign ready_o            = ready_q;
+  assign mask_o             = mask_q;
+  assign word_poison_o      = word_poison_q;
+  assign word_live_poison_o = word_live_poison_q;
+  assign live_o             = live_q;
+  assign poison_o           = elem_poison;
+  assign beat_live_o        = beat_live_q;
+  assign beat_poison_o      = beat_poison_q;
 
   // ==========================================================================
   // Assertions

@@ -13,12 +13,13 @@ module ncv_agu_run
     input logic rst_ni,
 
     // Instruction start
-    input logic                        start_i,
-    input logic [          VaddrW-1:0] base_i,
-    input logic [$clog2(WinBeats)-1:0] first_beat_i,
-    input logic [                 6:0] row_count_i,
-    input logic [                 2:0] nf_i,
-    input eew_e                        start_eew_i,
+    input logic                             start_i,
+    input logic      [          VaddrW-1:0] base_i,
+    input logic      [$clog2(WinBeats)-1:0] first_beat_i,
+    input logic      [                 6:0] row_count_i,
+    input logic      [                 2:0] nf_i,
+    input eew_e                             start_eew_i,
+    input seg_size_t                        size_i,
 
     // Current instruction
     input logic            busy_i,
@@ -31,12 +32,14 @@ module ncv_agu_run
     input logic      [4:0] base_offset_i,
     input elem_idx_t       vstart_i,
     input logic            take_i,
+    input logic            note_i,
 
     // Element activity
-    input logic [    Vlen-1:0] live_i,
-    input logic [    Vlen-1:0] poison_i,
-    input logic [WinBeats-1:0] beat_live_i,
-    input logic [WinBeats-1:0] beat_poison_i,
+    input logic [         Vlen-1:0] live_i,
+    input logic [         Vlen-1:0] poison_i,
+    input logic [Vlen/LaneBits-1:0] word_poison_i,
+    input logic [     WinBeats-1:0] beat_live_i,
+    input logic [     WinBeats-1:0] beat_poison_i,
 
     // Next burst
     output logic        [    VaddrW-1:0] vaddr_o,
@@ -47,11 +50,19 @@ module ncv_agu_run
     output logic                         poison_o,
     output logic                         range_valid_o,
     output logic                         found_o,
-    output elem_idx_t                    low_o
+    output elem_idx_t                    low_o,
+    output elem_idx_t                    poison_elem_o,
+    output logic                         split_o,
+    output logic        [           2:0] body_beats_o
 );
 
   localparam int unsigned BurstBeats = 4;
   localparam int unsigned VbeatW = $clog2(WinBeats);
+  localparam int unsigned MaskWords = Vlen / LaneBits;
+  localparam int unsigned WordW = $clog2(MaskWords);
+  localparam int unsigned WordShift = $clog2(LaneBits);
+  localparam int unsigned WordBeatShift = WordShift - $clog2(BeatBytes);
+  localparam int unsigned WordBeatsW = $bits(seg_size_t) + WordBeatShift;
 
   // Segment index of a byte offset below 1024 as (offset * SegRecip) >> 16,
   // exact for every segment size of two to eight fields
@@ -215,6 +226,53 @@ module ncv_agu_run
       poison_o = |(poison_i & seg_range);
     end
   end
+
+  // ==========================================================================
+  // Poisoned mask word
+  // ==========================================================================
+
+  // The lowest word at or above the burst's first element that holds an
+  // active poisoned element holds the fault. When it is not the word of the
+  // lowest active element, that element is clean and the fault is the
+  // word's first element. The burst is then sent as a fault note followed
+  // by a body of the beats below that element, plus the beat it starts in
+  // when the base is not aligned.
+  logic [       MaskWords-1:0] words_from_first;
+  logic                        poison_word_found;
+  logic [           WordW-1:0] poison_word;
+  logic [      WordBeatsW-1:0] word_beats_q;
+  logic [                 2:0] body_beats_q;
+  logic [WordW+WordBeatsW-1:0] word_vbeat;
+
+  always_comb begin
+    for (int w = 0; w < MaskWords; w++) begin
+      words_from_first[w] = first_elem[VlW:WordShift] <= (VlW + 1 - WordShift)'(w);
+    end
+  end
+
+  ncv_agu_ffs #(
+      .Width(MaskWords)
+  ) u_poison_word (
+      .value_i(word_poison_i & words_from_first),
+      .found_o(poison_word_found),
+      .index_o(poison_word)
+  );
+
+  assign split_o = poison_word_found && (poison_word != low_o[ElemW-1:WordShift]);
+  assign poison_elem_o = {poison_word, WordShift'(0)};
+  assign word_vbeat = (WordW + WordBeatsW)'(poison_word) * (WordW + WordBeatsW)'(word_beats_q);
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      word_beats_q <= WordBeatsW'(size_i) << WordBeatShift;
+    end
+    if (note_i) begin
+      body_beats_q <= 3'(word_vbeat + (WordW + WordBeatsW)'(base_offset_i != '0)
+                         - (WordW + WordBeatsW)'(vbeat_q));
+    end
+  end
+
+  assign body_beats_o = body_beats_q;
 
   // ==========================================================================
   // Assertions

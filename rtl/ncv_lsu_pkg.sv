@@ -65,8 +65,11 @@ package ncv_lsu_pkg;
   // One burst of up to four beats, in the order the elements were
   // generated. reg_offset is the data-group byte index of byte 0 of the
   // first beat (negative when the base is not aligned). A request with
-  // fault set sends nothing to AXI, and its fault_elem is the lowest active
-  // element it covers. skip marks a burst without an active element.
+  // fault set sends nothing to AXI, and its fault_elem is the element that
+  // faults. A unit-stride fault for a poisoned mask bit takes no load rows
+  // and may be followed by the body of the same burst, which accesses the
+  // beats below the fault and takes the rows of the whole burst. skip marks
+  // a burst without an active element.
   //
   // Strided and indexed requests are one beat at a block-aligned paddr with
   // a zero reg_offset. They name an element piece, the part of an element

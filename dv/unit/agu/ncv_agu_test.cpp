@@ -180,6 +180,17 @@ struct Burst {
   unsigned fault_elem = 0;
   uint64_t paddr = 0;
   bool seen = false;
+
+  // A unit-stride burst with a poisoned mask bit faults at its lowest
+  // active element from a poisoned word. When clean active elements lie
+  // below that one, the fault goes first as a note, and then the body
+  // accesses the beats that hold bytes below the faulting element.
+  bool poisoned = false;
+  bool note = false;
+  int body_beats = 0;
+  unsigned body_cause = 0;
+  unsigned body_elem = 0;
+  uint64_t body_paddr = 0;
 };
 
 struct Instr {
@@ -222,6 +233,7 @@ struct Instr {
   int first_row = 0;
   long first_row_abs = -1;
   int allocated = 0;
+  int note_open = -1;
   int last_offset = -100000;
   long accept_cycle = -1;
   long first_req_cycle = -1;
@@ -420,14 +432,29 @@ void build_model(Instr& in, const PageTable& table) {
     bool live = false;
     bool poison = false;
     unsigned lowest = 0;
+    unsigned poison_elem = 0;
     for (int e = in.vstart; e < in.vl; e++) {
       if (e * eb + eb <= lo || e * eb >= hi) continue;
       if (!elem_live(in, e)) continue;
       if (!live) lowest = unsigned(e);
       live = true;
-      if (in.masked && ((in.poison >> (e / 64)) & 1)) poison = true;
+      if (in.masked && ((in.poison >> (e / 64)) & 1) && !poison) {
+        poison = true;
+        poison_elem = unsigned(e);
+      }
     }
-    finish_burst(in, burst, live, poison, lowest, table);
+    finish_burst(in, burst, live, poison, poison ? poison_elem : lowest, table);
+    Burst& done = in.bursts.back();
+    done.poisoned = live && poison;
+    if (done.poisoned && lowest < poison_elem) {
+      // Beats of the burst with a byte below the faulting element
+      const int below = int(poison_elem) * eb - lo;
+      done.note = true;
+      done.body_beats = (below + 31) / 32;
+      done.body_elem = lowest;
+      done.body_cause = table.cause(burst.vaddr, in.store);
+      if (done.body_cause == 0) done.body_paddr = table.paddr(burst.vaddr) & ((1ull << 56) - 1);
+    }
     va += 32ull * burst.beats;
     vbeat += burst.beats;
     left -= burst.beats;
@@ -461,6 +488,8 @@ struct Counters {
   long segment_nf[8] = {0, 0, 0, 0, 0, 0, 0, 0}, segment_masked = 0, segment_skips = 0;
   long segment_traps = 0, segment_resumed = 0, segment_full = 0, segment_frac_index = 0;
   long overlap = 0, stride_x0 = 0;
+  long poison_bodies = 0, poison_unaligned_bodies = 0, poison_segment_bodies = 0;
+  long poison_body_faults = 0;
 };
 
 class Bench {
@@ -527,6 +556,7 @@ class Bench {
   bool directed_gather_rate();
   bool directed_overlap();
   bool directed_high_pages();
+  bool directed_poison_mask();
   bool random_phase();
 };
 
@@ -800,7 +830,42 @@ void Bench::on_request() {
   if (reg_offset & 0x800) reg_offset -= 0x1000;
   if (id != in->id || bool(dut_->req_store_o) != in->store) fail("request id or direction");
 
-  if (in->fault_sent || in->dut_fault) {
+  if (in->note_open >= 0) {
+    // The body of the burst whose note went out last. The note takes no
+    // rows, and the body takes those of the whole burst.
+    const int index = in->note_open;
+    const Burst& burst = in->bursts[size_t(index)];
+    in->note_open = -1;
+    const bool final_burst = index == int(in->bursts.size()) - 1;
+    const int expect_row = int((in->first_row + burst.vbeat - in->first_beat) % kRows);
+    if (reg_offset != burst.reg_offset || int(dut_->req_beats_m1_o) != burst.body_beats - 1 ||
+        (!in->store && int(dut_->req_row_o) != expect_row) || last != final_burst) {
+      std::snprintf(buf, sizeof buf, "body of burst %d: offset %d/%d beats %u/%d row %u/%d last %d",
+                    index, reg_offset, burst.reg_offset, dut_->req_beats_m1_o + 1, burst.body_beats,
+                    dut_->req_row_o, expect_row, int(last));
+      fail(buf);
+    }
+    if (!in->relaxed) {
+      if (burst.body_cause != 0) {
+        count_.poison_body_faults++;
+        if (!fault || skip || dut_->req_cause_o != burst.body_cause ||
+            dut_->req_fault_elem_o != burst.body_elem) {
+          std::snprintf(buf, sizeof buf, "body of burst %d: fault %d cause %u elem %u, want cause %u elem %u",
+                        index, int(fault), dut_->req_cause_o, dut_->req_fault_elem_o, burst.body_cause,
+                        burst.body_elem);
+          fail(buf);
+        }
+      } else if (fault || skip || dut_->req_paddr_o != burst.body_paddr) {
+        std::snprintf(buf, sizeof buf, "body of burst %d: fault %d skip %d pa %llx want %llx", index,
+                      int(fault), int(skip), (unsigned long long)dut_->req_paddr_o,
+                      (unsigned long long)burst.body_paddr);
+        fail(buf);
+      }
+    }
+    count_.poison_bodies++;
+    if (in->base & 31) count_.poison_unaligned_bodies++;
+    if (is_segment(*in)) count_.poison_segment_bodies++;
+  } else if (in->fault_sent || in->dut_fault) {
     if (!last || !skip || fault) fail("only a final skip may follow a fault");
     count_.final_skips++;
   } else {
@@ -825,6 +890,7 @@ void Bench::on_request() {
     Burst& burst = in->bursts[size_t(index)];
     if (burst.seen) fail("burst sent twice");
     burst.seen = true;
+    if (burst.note) in->note_open = index;
     if (strided && reg_offset != 0) fail("strided request with a register offset");
     if (strided && burst.piece != 0) (indexed ? count_.index_split : count_.split_elems)++;
     if (burst.piece == 2) count_.three_pieces++;
@@ -845,8 +911,11 @@ void Bench::on_request() {
       expect_row = (in->first_row + burst.row) % kRows;
       row_checked = !in->store && burst.row >= 0;
     }
+    // A poisoned unit-stride burst is offered again after its fault, so the
+    // fault is never last
+    const bool expect_last = final_burst && !burst.poisoned;
     if (int(dut_->req_beats_m1_o) != burst.beats - 1 ||
-        (row_checked && int(dut_->req_row_o) != expect_row) || last != final_burst) {
+        (row_checked && int(dut_->req_row_o) != expect_row) || last != expect_last) {
       std::snprintf(buf, sizeof buf, "burst %d shape: beats %u/%d row %u/%d last %d", index,
                     dut_->req_beats_m1_o + 1, burst.beats, dut_->req_row_o, expect_row, int(last));
       fail(buf);
@@ -1516,6 +1585,79 @@ bool Bench::directed_high_pages() {
   return errors_ == 0;
 }
 
+// Masked unit-stride loads and stores with one poisoned v0 word in the
+// middle of a burst: vle8.v and vse8.v at LMUL 8 and vl 512, unaligned
+// bases, SEW 16, and segments of two and three fields. Every case has clean
+// active elements below the poisoned word in the burst that holds the
+// word's first element, so each must send a note and a body. In the last
+// case that burst is the first on a page that faults, so the body itself
+// faults at its lowest active element.
+bool Bench::directed_poison_mask() {
+  directed_ = true;
+  chan_ready_pct_ = 100;
+  mmu_ready_pct_ = 100;
+  gnt_pct_ = 100;
+  mmu_max_latency_ = 5;
+  drain_max_ = 64;
+  table_.randomize(rng_, true);
+  flush_tlb_ = true;
+  struct Case {
+    bool store;
+    int eew;
+    int nf;
+    int vl;
+    int word;
+    uint64_t base;
+  };
+  constexpr int kFaultPage = 5;
+  table_.small[kFaultPage].fault = kMmuPage;
+  static const Case kCases[] = {
+      {false, 0, 0, 512, 5, kRegion2M + 0x100},  {true, 0, 0, 512, 5, kRegion2M + 0x1000},
+      {false, 0, 0, 512, 3, kRegion2M + 0x2005}, {true, 0, 0, 512, 1, kRegion2M + 0x301f},
+      {false, 1, 0, 256, 2, kRegion2M + 0x4040}, {true, 1, 0, 256, 3, kRegion2M + 0x5011},
+      {false, 0, 1, 256, 2, kRegion2M + 0x6010}, {true, 0, 1, 256, 3, kRegion2M + 0x7009},
+      {false, 0, 2, 128, 1, kRegion2M + 0x8000},
+      {false, 0, 0, 512, 5, kRegion4K + 4096 * kFaultPage - 256}};
+  const long bodies = count_.poison_bodies;
+  const long body_faults = count_.poison_body_faults;
+  int sent = 0;
+  for (const Case& item : kCases) {
+    Instr in;
+    in.id = next_id_;
+    in.store = item.store;
+    in.eew = item.eew;
+    in.emul = item.nf == 0 ? 3 : (item.nf == 1 ? 2 : 1);
+    in.nf = item.nf;
+    in.vl = item.vl;
+    in.masked = true;
+    for (auto& bit : in.mask) bit = uint8_t(rng_() & 1);
+    // The element below the word is active, so the burst holding the word's
+    // first element always has a clean active element below it
+    in.mask[size_t(64 * item.word - 1)] = 1;
+    in.poison = uint8_t(1u << item.word);
+    in.v0_preg = 0;
+    in.base = item.base;
+    stream_.push_back(in);
+    next_id_ = (next_id_ + 1) & 0x3f;
+    const long instrs = count_.instrs;
+    for (int k = 0; k < 1000 && count_.instrs == instrs; k++) step();
+    if (count_.instrs == instrs) fail("poisoned mask: an access did not finish");
+    sent++;
+  }
+  const long seen = count_.poison_bodies - bodies;
+  std::printf("poisoned mask words: %d accesses, %ld notes with a body, %s\n", sent, seen,
+              errors_ ? "FAIL" : "faults at the word's first element");
+  if (seen != sent) fail("poisoned mask: an access sent no body below its fault");
+  if (count_.poison_body_faults == body_faults) fail("poisoned mask: the body did not fault");
+  directed_ = false;
+  chan_ready_pct_ = 85;
+  mmu_ready_pct_ = 70;
+  gnt_pct_ = 70;
+  mmu_max_latency_ = 20;
+  drain_max_ = 2;
+  return errors_ == 0;
+}
+
 bool Bench::random_phase() {
   table_.randomize(rng_, false);
   flush_tlb_ = true;
@@ -1541,6 +1683,7 @@ int Bench::run() {
   directed_gather_rate();
   directed_overlap();
   directed_high_pages();
+  directed_poison_mask();
   random_phase();
 
   std::printf(
@@ -1550,7 +1693,8 @@ int Bench::run() {
       "indexed %ld, ordered %ld, shared pieces %ld, poisoned indices %ld, split %ld, long %ld\n"
       "segments: unit %ld strided %ld indexed %ld ff %ld, third-block pieces %ld\n"
       "segments by nf 1..7: %ld %ld %ld %ld %ld %ld %ld; masked %ld (skips %ld), traps past vstart %ld,\n"
-      "  resumed %ld, eight registers %ld, fractional index EMUL %ld\n",
+      "  resumed %ld, eight registers %ld, fractional index EMUL %ld\n"
+      "poisoned bursts with a body %ld (unaligned %ld, segments %ld, body faults %ld)\n",
       count_.instrs, count_.loads, count_.stores, count_.masked, count_.skips,
       count_.final_skips, count_.poison, count_.page_faults, count_.access_faults,
       count_.mmu_requests, count_.out_of_order, count_.large_pages, count_.flushes,
@@ -1560,7 +1704,8 @@ int Bench::run() {
       count_.three_pieces, count_.segment_nf[1], count_.segment_nf[2], count_.segment_nf[3],
       count_.segment_nf[4], count_.segment_nf[5], count_.segment_nf[6], count_.segment_nf[7],
       count_.segment_masked, count_.segment_skips, count_.segment_traps, count_.segment_resumed,
-      count_.segment_full, count_.segment_frac_index);
+      count_.segment_full, count_.segment_frac_index, count_.poison_bodies,
+      count_.poison_unaligned_bodies, count_.poison_segment_bodies, count_.poison_body_faults);
 
   // A run that never reached a case has not tested it
   const std::pair<const char*, long> needed[] = {
@@ -1588,7 +1733,10 @@ int Bench::run() {
       {"segment traps past vstart", count_.segment_traps},
       {"resumed segments", count_.segment_resumed},
       {"segments of eight registers", count_.segment_full},
-      {"indexed segments of fractional index EMUL", count_.segment_frac_index}};
+      {"indexed segments of fractional index EMUL", count_.segment_frac_index},
+      {"poisoned bursts with a body", count_.poison_bodies},
+      {"unaligned poisoned bursts with a body", count_.poison_unaligned_bodies},
+      {"poisoned segment bursts with a body", count_.poison_segment_bodies}};
   for (const auto& item : needed) {
     if (item.second == 0) fail(std::string("case never reached: ") + item.first);
   }
