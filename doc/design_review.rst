@@ -18,10 +18,9 @@ row named here is killed by the unit test of its table
 (``dv/mutants/README.rst``, section 4). A Murphi model named here is run by
 ``make model``, which is not part of CI. A named top-level test that still
 fails is listed with its reason in the known issues, so the entry covers the
-finding only once that test passes. Of the tests named here only
-``poison_mask`` (R5) is listed there. Where no test reaches the failing case
-itself, the entry says so, and section 5 of the known issues lists the gap as
-a weakness.
+finding only once that test passes. None of the tests named here is listed
+there. Where no test reaches the failing case itself, the entry says so, and
+section 5 of the known issues lists the gap as a weakness.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -103,12 +102,13 @@ a weakness.
      - An element whose address, index or mask bit comes from a poisoned word
        faults with cause 19, sends no AXI transaction and sets vstart to its
        index.
-     - ``unit-agu`` (poisoned mask and index words fault with cause 19).
-       Top-level ``poison_index`` (a gather and an ordered scatter with a
-       poisoned index word). Top-level ``poison_mask`` poisons one v0 word
-       under masked unit-stride and strided loads and stores and fails,
-       because unit-stride accesses trap below the poisoned word (known
-       issues, section 1).
+     - ``unit-agu`` (poisoned mask and index words fault with cause 19, and a
+       poisoned v0 word inside a unit-stride burst faults at the word's
+       first element while the beats below it are still accessed, at aligned
+       and unaligned bases and in segment forms). Top-level ``poison_index``
+       (a gather and an ordered scatter with a poisoned index word) and
+       ``poison_mask`` (one poisoned v0 word under masked unit-stride and
+       strided loads and stores).
    * - R6
      - major
      - A gather that used its destination as index faulted at element 3 while

@@ -21,16 +21,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``poison_mask``
-     - A masked unit-stride load or store whose mask word w of v0 is
-       poisoned traps at the lowest active element of the 128-byte burst
-       that holds mask bits of word w, not at the lowest element of word w
-       (``doc/interface.rst`` section 6). At seed 1 word 5 is poisoned, and
-       ``vle8.v`` and ``vse8.v`` at vl = 512 trap at element 262, the lowest
-       active element of the clean word 4, so active elements 262 to 319 are
-       neither loaded nor stored. The strided forms, a unit-stride store
-       whose vstart lies inside word w, and accesses that end below word w or
-       start above it behave as documented.
 
 2 Features not yet verified
 ===========================
@@ -260,6 +250,12 @@ of them fails a test today.
    * - Load hold
      - A load waits for an older store whose bounding address range it
        overlaps, which is conservative.
+   * - Poisoned mask word at an unaligned base
+     - The body of a unit-stride load below a poisoned v0 word reads the
+       whole 32-byte beat in which the faulting element starts, so bytes at
+       and past the fault are read from memory and discarded. A store writes
+       none of them. A poisoned burst also takes one more request on the
+       channel than a clean one.
    * - Masked accesses in flight
      - The 512-bit masks of the load and store tables sit in side tables of
        eight entries, so at most eight masked loads and eight masked stores

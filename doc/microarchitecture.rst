@@ -740,6 +740,21 @@ has an untranslated element. A fault is kept as the lowest faulting element.
 Past a load fault the remaining bursts still take their rows, and only the
 final one is sent, as a skip carrying the last flag.
 
+An active element whose mask bit comes from a poisoned v0 word faults with
+cause 19. A unit-stride burst that holds such an element is sent first as a
+fault request that takes no rows and is never last (a note), and the burst
+is then offered again. When clean active elements lie below the faulting
+element, the second request is the body of the burst: the beats below the
+faulting element's first byte, plus the beat in which it starts when the
+base is not aligned. The body takes the rows of the whole burst. Otherwise
+the burst is dropped as after any fault. The note goes first, so the memory
+engines hold the fault before any row of the body can be read out, and they
+discard the bytes at and past the fault that the last beat of a body holds.
+With clean active elements below it, the faulting element is the first
+element of the lowest poisoned word at or above the burst, so it is found
+by a search over the eight words, and the body length is registered in the
+cycle of the note.
+
 The entry count and the miss slots are taken from ``Cfg.tlb_entries`` and
 ``Cfg.tlb_misses``. The entry count must be a power of two, because the
 round-robin victim pointer wraps only there, and the MMU slot field allows

@@ -1025,9 +1025,11 @@ The following are not covered by any passing top-level test.
   still being written is not tested. The host model keeps every committed
   byte pending until it is written, and the interface does not state what
   memory holds for a committed store whose writes a reset drops.
-* No passing top-level test poisons a mask word of a memory access,
-  because ``poison_mask`` fails (``doc/known_issues.rst`` section 1).
-  ``unit-agu`` checks that such an element faults with cause 19.
+* ``poison_mask`` places its unit-stride accesses on aligned bases and has
+  no segment form. A poisoned mask word under an unaligned unit-stride
+  access or a unit-stride segment access is checked by ``unit-agu`` only,
+  which checks the requests of the address unit but not the data that the
+  memory engines load or store for them.
 * ``kernel_scatter_segment`` is checked against the model only and is not
   replayed on the unit.
 * Line, branch and cover-point coverage is measured by ``make coverage``,
