@@ -185,6 +185,59 @@ GATE_CONTROL_ncv_issue := queue_ready_o vrf_rd_valid_o alu_beat_valid_o mul_beat
                           fpu_beat_valid_o perm_valid_o agu_valid_o store_beat_valid_o \
                           stored0_o stored1_o select_valid_o
 
+GATE_DIR_ncv_dispatch     := dv/unit/dispatch
+GATE_TB_ncv_dispatch      := ncv_dispatch_tb
+GATE_FILES_ncv_dispatch   := ncv_dispatch_tb.sv ncv_dispatch_test.cpp
+GATE_OPTS_ncv_dispatch    := --cc --exe -CFLAGS "-O1 -std=c++17"
+GATE_RUNS_ncv_dispatch    := -
+GATE_PASS_ncv_dispatch    := ^dispatch: pass$$
+GATE_CONTROL_ncv_dispatch := dispatch_ready_o uop_valid_o
+
+# The rename and ROB benches ignore the plusargs and draw the random start
+# values from the seed of the test, so each run has its own seed
+GATE_DIR_ncv_rename       := dv/unit/rename
+GATE_TB_ncv_rename        := ncv_rename_tb
+GATE_FILES_ncv_rename     := ncv_rename_tb.sv ncv_rename_test.cpp
+GATE_OPTS_ncv_rename      := --cc --exe -CFLAGS "-O1 -std=c++17"
+GATE_RUNS_ncv_rename      := 1 200000;2 200000;3 200000;4 200000
+GATE_PASS_ncv_rename      := ^PASS$$
+GATE_SEEDS_ncv_rename     := 1
+GATE_CONTROL_ncv_rename   := uop_ready_o rob_alloc_valid_o issue_valid_o preg_alloc_o ckpt_valid_o
+
+GATE_DIR_ncv_rob          := dv/unit/rename
+GATE_TB_ncv_rob           := ncv_rob_tb
+GATE_FILES_ncv_rob        := ncv_rob_tb.sv ncv_rob_test.cpp
+GATE_OPTS_ncv_rob         := --cc --exe -CFLAGS "-O1 -std=c++17"
+GATE_RUNS_ncv_rob         := 1 200000;2 200000;3 200000;4 200000
+GATE_PASS_ncv_rob         := ^PASS$$
+GATE_SEEDS_ncv_rob        := 1
+GATE_CONTROL_ncv_rob      := alloc_ready_o tail_id_o cmpl_valid_o commit_o:commit_t.valid \
+                             commit_o:commit_t.flush flush_o:flush_t.valid flush_o:flush_t.all
+
+GATE_DIR_ncv_agu          := dv/unit/agu
+GATE_TB_ncv_agu           := ncv_agu_tb
+GATE_FILES_ncv_agu        := ncv_agu_tb.sv ncv_agu_test.cpp
+GATE_OPTS_ncv_agu         := --cc --exe -CFLAGS "-O1 -std=c++17"
+GATE_RUNS_ncv_agu         := 1 200000;2 200000;3 200000;4 200000
+GATE_PASS_ncv_agu         := ^PASS$$
+GATE_CONTROL_ncv_agu      := uop_ready_o rd_valid_o mmu_req_valid_o lsu_req_valid_o row_alloc_valid_o
+
+# The register file has no unit testbench, so only gate-xinit can pass
+GATE_CONTROL_ncv_vrf      := init_done_o rd_gnt_o rd_rsp_valid_o wr_ready_o wb_o:vrf_wb_t.valid \
+                             ras_event_o:ras_event_t.valid
+
+# The wrapper passes Cfg as for ncv_ialu, so the unit runs at four lanes only
+GATE_FPU_CASES            := $(sort $(wildcard $(SYN_ROOT)/dv/tests/cases/fpu_unit_*.txt))
+GATE_DIR_ncv_fpu          := dv/unit/fpu
+GATE_TB_ncv_fpu           := tb_fpu
+GATE_FILES_ncv_fpu        := tb_fpu.sv tb_fpu.cpp
+GATE_OPTS_ncv_fpu         := --cc --exe -CFLAGS "-O1 -std=c++17"
+GATE_RUNS_ncv_fpu         := +seed=1 $(GATE_FPU_CASES);+seed=2 +ready=30 +kill=20 $(GATE_FPU_CASES);\
+                             +seed=3 +ready=90 +reset_at=300 $(GATE_FPU_CASES);\
+                             +seed=4 +ready=70 +kill=2 $(GATE_FPU_CASES)
+GATE_PASS_ncv_fpu         := ^[1-9][0-9]* passed, 0 failed$$
+GATE_CONTROL_ncv_fpu      := beat_ready_o wr_valid_o status_valid_o
+
 # The testbench reaches into the buffer macros and the watchdog by their RTL
 # paths. The copy run on the netlist uses the flat names of the netlist.
 GATE_DIR_ncv_mem      := dv/unit/mem
@@ -207,7 +260,6 @@ GATE_TB_FILES = $(foreach file,$(GATE_FILES_$(UNIT)),$(if $(filter /%,$(file)),$
 .PHONY: gate gate-sim gate-xinit gate-ras gate-netlist
 
 gate-netlist:
-	@test -n "$(GATE_TB_$(UNIT))" || { echo "gate: no unit testbench for $(UNIT)" >&2; exit 1; }
 	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make synth UNIT=$(UNIT)" >&2; exit 1; }
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models below FLOW_HOME" >&2; exit 1; }
 	@test -s $(GATE_SOURCES) || { echo "gate: $(GATE_SOURCES) is missing" >&2; exit 1; }
@@ -222,6 +274,7 @@ gate-netlist:
 gate: gate-sim gate-xinit
 
 gate-sim: gate-netlist
+	@test -n "$(GATE_TB_$(UNIT))" || { echo "gate: no unit testbench for $(UNIT)" >&2; exit 1; }
 	$(GATE_PREP_$(UNIT))
 	verilator $(GATE_OPTS_$(UNIT)) $(GATE_VFLAGS) --top-module $(GATE_TB_$(UNIT)) \
 	  --Mdir $(GATE_WORK)/obj -o Vgate $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_VCELLS) \
