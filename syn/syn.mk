@@ -129,6 +129,13 @@ GATE_VFLAGS   = --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
                 --timescale 1ps/1ps --x-assign unique --x-initial unique
 GATE_PORT_ERR = Pin not found|port connection .* expects
 
+# The inline stage of Verilator 5.052 takes time that grows with the square
+# of the instances of each cell type. A unit with GATE_SPLIT set is built
+# from a copy of its netlist in which every 2,000 instances of a type share
+# their own renamed copy of the cell model.
+GATE_SPLIT_NETLIST = $(GATE_WORK)/split/netlist.v
+GATE_VNETLIST = $(if $(GATE_SPLIT_$(UNIT)),$(GATE_SPLIT_NETLIST) $(GATE_WORK)/split/cells.v,$(GATE_NETLIST))
+
 # Unit testbench settings: folder, top module, files, Verilator options, runs
 # separated by ';' ('-' for no argument), the line of a passing run and the
 # control outputs that must be known after reset. A field of a struct port
@@ -246,6 +253,7 @@ GATE_FILES_ncv_mem    := $(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv
 GATE_PREP_ncv_mem     := python3 $(SYN_ROOT)/syn/gate/mem_tb.py $(SYN_ROOT)/dv/unit/mem/ncv_mem_tb.sv \
                          $(GATE_NETLIST) $(GATE_BUILD)/ncv_mem/ncv_mem_tb.sv
 GATE_OPTS_ncv_mem     := --main --exe --timing
+GATE_SPLIT_ncv_mem    := yes
 GATE_RUNS_ncv_mem     := -
 GATE_PASS_ncv_mem     := ^PASS ncv_mem$$
 GATE_CONTROL_ncv_mem  := lsu_req_ready_o lsu_rsp_o store_beat_ready_o rd_valid_o wr_valid_o \
@@ -276,8 +284,11 @@ gate: gate-sim gate-xinit
 gate-sim: gate-netlist
 	@test -n "$(GATE_TB_$(UNIT))" || { echo "gate: no unit testbench for $(UNIT)" >&2; exit 1; }
 	$(GATE_PREP_$(UNIT))
+	$(if $(GATE_SPLIT_$(UNIT)),mkdir -p $(GATE_WORK)/split && python3 $(SYN_ROOT)/syn/gate/split_cells.py \
+	  --netlist $(GATE_NETLIST) --models $(GATE_VCELLS) --out-netlist $(GATE_SPLIT_NETLIST) \
+	  --out-models $(GATE_WORK)/split/cells.v)
 	verilator $(GATE_OPTS_$(UNIT)) $(GATE_VFLAGS) --top-module $(GATE_TB_$(UNIT)) \
-	  --Mdir $(GATE_WORK)/obj -o Vgate $(GATE_PACKAGES) $(GATE_NETLIST) $(GATE_VCELLS) \
+	  --Mdir $(GATE_WORK)/obj -o Vgate $(GATE_PACKAGES) $(GATE_VNETLIST) $(GATE_VCELLS) \
 	  $(GATE_MACROS) $(GATE_TB_FILES) > $(GATE_WORK)/build.log 2>&1 || \
 	  { tail -20 $(GATE_WORK)/build.log; exit 1; }
 	@! grep -E "$(GATE_PORT_ERR)" $(GATE_WORK)/build.log
