@@ -239,6 +239,7 @@ GATE_DIR_ncv_fpu          := dv/unit/fpu
 GATE_TB_ncv_fpu           := tb_fpu
 GATE_FILES_ncv_fpu        := tb_fpu.sv tb_fpu.cpp
 GATE_OPTS_ncv_fpu         := --cc --exe -CFLAGS "-O1 -std=c++17"
+GATE_SPLIT_ncv_fpu        := yes
 GATE_RUNS_ncv_fpu         := +seed=1 $(GATE_FPU_CASES);+seed=2 +ready=30 +kill=20 $(GATE_FPU_CASES);\
                              +seed=3 +ready=90 +reset_at=300 $(GATE_FPU_CASES);\
                              +seed=4 +ready=70 +kill=2 $(GATE_FPU_CASES)
