@@ -409,7 +409,8 @@ checks. Rows that differ only in the seed share a line.
    * - ``mem_backpressure_s1``, ``mem_backpressure_s2``,
        ``mem_backpressure_s4``, ``mem_backpressure_s54``,
        ``mem_backpressure_s63``, ``mem_backpressure_waw_s21``,
-       ``mem_backpressure_waw_s48``, ``mem_backpressure_waw_s63``
+       ``mem_backpressure_waw_s48``, ``mem_backpressure_waw_s63``,
+       ``mem_backpressure_waw_s610``
      - Every load and store form, six times each, with AR, AW and W ready one
        cycle in four, R and B idle six cycles in ten, latency 1 to 300
        cycles, a slow MMU, TLB flushes, two faulting pages and two read error
