@@ -267,6 +267,8 @@ gate-ras: gate
 GATE_TOP_NETLIST ?= $(SYN_BUILD)/ncv_top_hier.v
 GATE_TOP_SEEDS   ?= 1 2
 GATE_TOP_WORK    ?= $(GATE_BUILD)/ncv_top
+GATE_TOP_SPLIT    = $(GATE_TOP_WORK)/split
+GATE_TOP_LIB      = $(GATE_TOP_WORK)/lib
 GATE_TOP_KERNEL  := kernel_unit_stride_add
 GATE_TOP_TRACE    = $(BUILD)/spike/$(GATE_TOP_KERNEL)
 GATE_TOP_CONTROL := dispatch_ready_o cmpl_valid_o mmu_req_valid_o \
@@ -274,10 +276,46 @@ GATE_TOP_CONTROL := dispatch_ready_o cmpl_valid_o mmu_req_valid_o \
                     axi_req_o:ncv_axi_req_t.b_ready axi_req_o:ncv_axi_req_t.ar_valid \
                     axi_req_o:ncv_axi_req_t.r_ready apb_rsp_o:ncv_apb_rsp_t.pready \
                     apb_rsp_o:ncv_apb_rsp_t.pslverr ras_irq_o mem_idle_o
-GATE_TOP_DESIGN   = $(GATE_PACKAGES) $(GATE_TOP_NETLIST) $(GATE_VCELLS)
+GATE_TOP_WRAPPERS = $(foreach unit,$(SYN_UNITS),$(GATE_TOP_LIB)/$(unit)/$(unit).sv)
+GATE_TOP_ARCHIVES = $(foreach unit,$(SYN_UNITS),$(GATE_TOP_LIB)/lib$(unit).a)
+GATE_TOP_DESIGN   = $(GATE_PACKAGES) $(GATE_TOP_SPLIT)/ncv_top.v $(GATE_TOP_WRAPPERS) \
+                    $(GATE_VCELLS) $(GATE_TOP_ARCHIVES)
 GATE_TOP_CPP      = $(abspath $(filter %.cpp,$(HARNESS)) $(MODEL_SRC))
 
-.PHONY: gate-top gate-top-rtl gate-top-sim
+.PHONY: gate-top gate-top-rtl gate-top-sim gate-top-libs
+
+# Verilator holds about 5.7 kB per cell after reading a netlist, so the
+# linked netlist alone would take 7.8 GB before elaboration. Each unit is
+# therefore verilated on its own into a library with a wrapper module of the
+# unit's name, as in Verilator's hierarchical mode, and the harness is built
+# on the glue netlist and the wrappers. The split files are checked to add
+# up to the linked netlist byte for byte.
+$(GATE_TOP_SPLIT)/units.txt: $(GATE_TOP_NETLIST)
+	python3 $(SYN_ROOT)/syn/gate/split_netlist.py --netlist $< --top ncv_top --outdir $(@D)
+	@test "$$(sort $@ | tr '\n' ' ')" = "$$(echo $(sort $(SYN_UNITS)) | tr -s ' ' '\n' | sort | tr '\n' ' ')" || \
+	  { echo "gate-top: the units below ncv_top are not $(SYN_UNITS)" >&2; rm -f $@; exit 1; }
+
+# Verilator decides inlining for each instance and counts the instances of
+# its module on a list each time, which is quadratic in the cells of one type
+# and kept ncv_mem in that step for more than 20 minutes. Cells marked
+# no_inline skip that count and are still inlined under --flatten. The model
+# of ncv_rob came out the same byte for byte with and without the setting.
+GATE_TOP_VLT      = $(SYN_ROOT)/syn/gate/asap7_cells.vlt
+
+# One Verilator run at a time, because the largest unit takes several GB
+$(GATE_TOP_LIB)/lib%.a: $(GATE_TOP_SPLIT)/units.txt $(GATE_VCELLS) $(GATE_MACROS) $(GATE_TOP_VLT)
+	mkdir -p $(GATE_TOP_LIB)/$*
+	verilator --cc --lib-create $* --flatten --stats $(GATE_VFLAGS) --top-module $* \
+	  -Mdir $(GATE_TOP_LIB)/$* $(GATE_TOP_VLT) $(GATE_TOP_SPLIT)/$*.v $(GATE_VCELLS) $(GATE_MACROS) \
+	  > $(GATE_TOP_LIB)/$*/build.log 2>&1 || \
+	  { tail -20 $(GATE_TOP_LIB)/$*/build.log; exit 1; }
+	@! grep -E "$(GATE_PORT_ERR)" $(GATE_TOP_LIB)/$*/build.log
+	$(MAKE) --no-print-directory -C $(GATE_TOP_LIB)/$* -f V$*.mk -j $(JOBS) lib$*.a \
+	  >> $(GATE_TOP_LIB)/$*/build.log 2>&1 || { tail -20 $(GATE_TOP_LIB)/$*/build.log; exit 1; }
+	cp $(GATE_TOP_LIB)/$*/lib$*.a $@
+
+gate-top-libs:
+	$(MAKE) --no-print-directory -j1 $(GATE_TOP_ARCHIVES)
 
 # The harness is built as for the RTL suite with NCV_GATE defined, which
 # leaves out the checker bound to the rename and ROB registers
@@ -302,6 +340,7 @@ gate-top:
 	    { echo "gate-top: $$unit netlist was synthesized from other RTL" >&2; exit 1; }; \
 	done
 	@echo "gate-top: every unit netlist synthesized from the RTL of commit $(GATE_COMMIT)"
+	$(MAKE) --no-print-directory gate-top-libs
 	$(MAKE) --no-print-directory gate-top-sim
 	python3 $(SYN_ROOT)/syn/gate/xinit_tb.py --top ncv_top --netlist $(GATE_TOP_NETLIST) \
 	  --cells $(GATE_CELLS) --packages $(GATE_PACKAGES) --control $(GATE_TOP_CONTROL) \
