@@ -282,7 +282,7 @@ GATE_TOP_DESIGN   = $(GATE_PACKAGES) $(GATE_TOP_SPLIT)/ncv_top.v $(GATE_TOP_WRAP
                     $(GATE_VCELLS) $(GATE_TOP_ARCHIVES)
 GATE_TOP_CPP      = $(abspath $(filter %.cpp,$(HARNESS)) $(MODEL_SRC))
 
-.PHONY: gate-top gate-top-rtl gate-top-sim gate-top-libs
+.PHONY: gate-top gate-top-netlist gate-top-libs gate-top-sim gate-top-xinit gate-top-rtl
 
 # Verilator holds about 5.7 kB per cell after reading a netlist, so the
 # linked netlist alone would take 7.8 GB before elaboration. Each unit is
@@ -331,7 +331,7 @@ gate-top-sim: | $(PYTHON)
 	  '$(GATE_TOP_SEEDS)' '+test=spike +trace=$(GATE_TOP_TRACE) +seed=1'
 
 # The units of the linked netlist must all come from the RTL of the tree
-gate-top:
+gate-top-netlist:
 	@test -s $(GATE_TOP_NETLIST) || { echo "gate-top: $(GATE_TOP_NETLIST) is missing, run make synth-hier-top" >&2; exit 1; }
 	@test -n "$(GATE_CELLS)" || { echo "gate-top: no ASAP7 cell models below FLOW_HOME" >&2; exit 1; }
 	@mkdir -p $(GATE_TOP_WORK)
@@ -340,8 +340,14 @@ gate-top:
 	    { echo "gate-top: $$unit netlist was synthesized from other RTL" >&2; exit 1; }; \
 	done
 	@echo "gate-top: every unit netlist synthesized from the RTL of commit $(GATE_COMMIT)"
+
+gate-top: gate-top-netlist
 	$(MAKE) --no-print-directory gate-top-libs
 	$(MAKE) --no-print-directory gate-top-sim
+	$(MAKE) --no-print-directory gate-top-xinit
+
+# Icarus reads the linked netlist whole, at about 11 kB per cell
+gate-top-xinit: gate-top-netlist
 	python3 $(SYN_ROOT)/syn/gate/xinit_tb.py --top ncv_top --netlist $(GATE_TOP_NETLIST) \
 	  --cells $(GATE_CELLS) --packages $(GATE_PACKAGES) --control $(GATE_TOP_CONTROL) \
 	  --apb apb_req_i:apb_rsp_o --registers $(SYN_ROOT)/sw/ncv_ras_regs.h --reset-cycles 8 \
