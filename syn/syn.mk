@@ -284,12 +284,10 @@ GATE_TOP_CPP      = $(abspath $(filter %.cpp,$(HARNESS)) $(MODEL_SRC))
 
 .PHONY: gate-top gate-top-netlist gate-top-libs gate-top-sim gate-top-xinit gate-top-rtl
 
-# Verilator holds about 5.7 kB per cell after reading a netlist, so the
-# linked netlist alone would take 7.8 GB before elaboration. Each unit is
-# therefore verilated on its own into a library with a wrapper module of the
-# unit's name, as in Verilator's hierarchical mode, and the harness is built
-# on the glue netlist and the wrappers. The split files are checked to add
-# up to the linked netlist byte for byte.
+# Verilator holds about 5.7 kB per cell once it has read a netlist, 7.8 GB
+# for the linked netlist. Each unit is therefore verilated on its own into a
+# library with a wrapper module of the unit's name, as in Verilator's
+# hierarchical mode, and the harness is built on the glue and the wrappers.
 $(GATE_TOP_SPLIT)/units.txt: $(GATE_TOP_NETLIST)
 	python3 $(SYN_ROOT)/syn/gate/split_netlist.py --netlist $< --top ncv_top --outdir $(@D)
 	@test "$$(sort $@ | tr '\n' ' ')" = "$$(echo $(sort $(SYN_UNITS)) | tr -s ' ' '\n' | sort | tr '\n' ' ')" || \
