@@ -142,25 +142,24 @@ instruction of the V extension that the interface calls legal executes.
        figures. They are timed only in a layout, and the full design is not
        laid out as one block.
    * - Full-design layout
-     - ``ncv_ras`` and ``ncv_dispatch`` are laid out at full size and pass
-       ``make pnr UNIT=<unit>`` (``syn/README.rst`` section 6.3).
-       ``ncv_vrf`` fails global routing, with 1,071 overflowing edges at
-       40 % core utilization and 195 at 25 %, because its 5,587 port bits
-       crowd the die edges. The layout of ``ncv_rename`` did not finish its detailed routing in the
-       time it was given, and ``ncv_agu`` and the reduced ``ncv_rob`` have not
-       been laid out. ``ncv_rob`` takes a reduced ROB
-       depth and ``ncv_ialu`` and ``ncv_fpu`` one lane for their layouts,
-       but the one-lane ``ncv_ialu`` and ``ncv_fpu`` still hold 82,730 and
-       81,054 cells, past what the flow routes in about an hour.
-       ``ncv_issue`` and ``ncv_mem`` do not yet take their sizes from
-       ``Cfg``, so they cannot be laid out at reduced size. ``ncv_perm``
-       takes ``Cfg.lanes``, but its one-lane configuration has not been
-       synthesized. A generic Yosys mapping run by hand on commit 747e5c5
-       (proc, memory_map and techmap, flattened, without ABC) gives it
-       109,001 cells against 216,290 at four lanes, because its read
-       streams, mask register, gather and compress path, job decode and FP
-       partial sums keep their full width. It is therefore expected well
-       past 40,000 cells.
+     - ``ncv_ras``, ``ncv_dispatch`` and ``ncv_rename`` at full size and
+       ``ncv_rob`` at 16 entries are laid out and pass
+       ``make pnr UNIT=<unit>`` (``syn/README.rst`` section 6.3). The
+       other units are not laid out.
+
+       * ``ncv_vrf`` fails global routing, with 1,071 overflowing edges at
+         40 % core utilization and 195 at 25 %, because its 5,587 port bits
+         crowd the die edges.
+       * ``ncv_agu`` at four TLB entries and one miss slot (39,721 cells)
+         has not been run.
+       * ``ncv_issue``, ``ncv_perm`` and ``ncv_mem`` take their sizes from
+         ``Cfg``, but their smallest sound configurations still hold
+         103,401 cells (issue), 89,280 cells (permutation, one lane) and an
+         estimated 260,000 cells (memory engines, whose byte placement does
+         not depend on the configuration). ``ncv_ialu`` and ``ncv_fpu`` at
+         one lane hold 82,730 and 81,054 cells. Layouts of 60,000 cells
+         take about 18 GB of the flow, so none of these five has been run
+         on the 24 GB machine (``syn/README.rst`` section 5).
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
