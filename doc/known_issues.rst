@@ -163,18 +163,15 @@ instruction of the V extension that the interface calls legal executes.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
-       state (``syn/README.rst`` section 6.5). Both pass on the present
-       netlists of ``ncv_ras``, ``ncv_ialu`` and ``ncv_issue``, and on the
-       ``ncv_perm`` netlist of the RTL before the unit took its lane count
-       from ``Cfg``. The present ``ncv_perm`` has not been synthesized.
-       The ``ncv_mem`` reset check passes on the netlist of the RTL before
-       the present store table, and its unit test has not been built on a
-       netlist, because Verilator had not finished reading it after 37
-       minutes. The other units have no gate-level settings. ``make
-       gate-top`` (one top-level test and the reset check on the linked
-       netlist) has not been run, because each simulator would need well
-       over 10 GB for its 1,360,549 cells. No run has used cell or wire
-       delays.
+       state (``syn/README.rst`` section 6.5). Both pass on the netlist of
+       every unit with a testbench, on the RTL of commit 162ae32, and the
+       reset check passes on ``ncv_vrf``, which has no testbench.
+       ``make gate-top-sim`` passes ``kernel_unit_stride_add`` on the linked
+       netlist of the same RTL, and ``make gate-top-xinit`` passes on the
+       linked netlist of the present RTL. The unit netlists of the present
+       RTL, which takes its sizes from ``Cfg`` and splits a burst with a
+       poisoned mask word, have not been simulated. The reset check drives
+       every input idle, and no run has used cell or wire delays.
 
 4 Targets
 =========
