@@ -75,11 +75,11 @@ whose RTL is that of 162ae32.
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from vle64.v loads that each cross a 128-byte boundary, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 132.3 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,360,549 cells (commit 3b99bff, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
+| Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 147.5 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,364,005 cells (RTL of commit ad15fe5, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (`bash .ci/run` on commit 162ae32) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit 162ae32 (1,738 s at six jobs): row 25 waived as equivalent (argued, not proved on the present rename stage) | 65, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.2 % lines, 98.6 % branches (commit 1dc76bc, per unit in `doc/verification_plan.rst` section 5) | 90 % | `make coverage` |
-| Layout of `ncv_ras` (commit 2b34825) and `ncv_dispatch` (commit dcaa864), RTL unchanged since | both routed with 0 DRC. `ncv_ras` setup 79 / 601 ps and hold 32 / 18 ps at WC / BC, `ncv_dispatch` setup 506 / 868 ps and hold 53 / 17 ps. `ncv_vrf` fails global routing, and the other eight units are not laid out (`doc/known_issues.rst`) | no negative slack | `make pnr UNIT=<unit>` |
+| Layout of every unit at 400 MHz | `ncv_ras`, `ncv_dispatch` and `ncv_rename` at full size and `ncv_rob` at 16 entries routed with 0 DRC and no negative slack (`syn/README.rst` section 6.3). `ncv_vrf` fails global routing, `ncv_agu` has not been run, and the other five units are past what the flow routes on this machine even at their smallest configurations (`doc/known_issues.rst`) | every unit, no negative slack | `make pnr UNIT=<unit>` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
 run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
@@ -112,5 +112,8 @@ and branch coverage of the top-level suite, and `make synth` and `make pnr`
 run the implementation flow (`make synth-hier` synthesizes the units one at
 a time and times the linked netlist, and `make gate UNIT=<unit>` runs a
 unit testbench and a reset check from unknown state on a unit netlist).
-These do not run in CI. Gate-level runs pass on the `ncv_ras`, `ncv_ialu`,
-`ncv_issue` and `ncv_perm` netlists (`syn/README.rst` section 6.5).
+These do not run in CI. The reset check passes on every unit netlist and the
+unit testbench on every unit netlist that has one (all but `ncv_vrf`).
+`make gate-top-sim` and `make gate-top-xinit` pass a top-level test and the
+reset check from unknown state on the linked netlist (`syn/README.rst`
+section 6.5, which gives the RTL commit of each netlist).
