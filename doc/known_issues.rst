@@ -154,9 +154,9 @@ instruction of the V extension that the interface calls legal executes.
          has not been run.
        * ``ncv_issue``, ``ncv_perm`` and ``ncv_mem`` take their sizes from
          ``Cfg``, but their smallest sound configurations still hold
-         103,401 cells (issue), 89,280 cells (permutation, one lane) and an
-         estimated 260,000 cells (memory engines, whose byte placement does
-         not depend on the configuration). ``ncv_ialu`` and ``ncv_fpu`` at
+         103,401 cells (issue), 89,280 cells (permutation, one lane) and
+         243,823 cells (memory engines, whose byte placement does not
+         depend on the configuration). ``ncv_ialu`` and ``ncv_fpu`` at
          one lane hold 82,730 and 81,054 cells. Layouts of 60,000 cells
          take about 18 GB of the flow, so none of these five has been run
          on the 24 GB machine (``syn/README.rst`` section 5).
