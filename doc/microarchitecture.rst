@@ -1015,7 +1015,10 @@ up to eight fields, so the read-out takes beat k of every field, field after
 field, before beat k + 1 of any. The old destination reader follows the same
 order. Rows of a segment are passed once its last field is read, so a
 segment load never holds more rows than a plain load of the same pattern.
-An inactive segment is passed in one step, which waits until the row of its
+Rows passed by the walk of a strided, indexed or segment load are freed in
+the next cycle, whether or not a beat leaves. The walk completes a field
+beat only after the last field of its last segment, which at EEW 8 can need
+64 rows, so rows held until the beat leaves could stop the walk for good. An inactive segment is passed in one step, which waits until the row of its
 last piece is taken, because the walk must never pass a row that the address
 unit has not allocated.
 

@@ -276,6 +276,7 @@ module ncv_mem_ldgather
       last_row_q <= '0;
     end else if (restart_i) begin
       started_q <= 1'b0;
+      row_q     <= '0;
       second_q  <= 1'b0;
     end else if (active_i && !started_q) begin
       started_q  <= 1'b1;
@@ -308,6 +309,8 @@ module ncv_mem_ldgather
 
   // Row counts are kept modulo 128. A strided load can take more rows than
   // the ring holds, but never has more than 64 of them allocated at once.
+  // The count is cleared on a restart, because the read-out frees passed
+  // rows in every cycle and the next load starts from none.
   assign passed_o = row_q;
 
   // ==========================================================================
@@ -546,8 +549,12 @@ module ncv_mem_ldgather
 
   a_walk_within_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      started_q && !indexed_i |-> 7'(rows_alloc_i - row_q) <= 7'(Rows))
-  else $error("strided walk passed a row that is not taken");
+      started_q |-> 7'(rows_alloc_i - row_q) <= 7'(Rows))
+  else $error("walk passed a row that is not taken");
+
+  a_walk_idle_passes_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> row_q == '0)
+  else $error("walk holds passed rows before it starts");
 
   a_walk_rows_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -317,18 +317,22 @@ module ncv_mem_readout
     end
   end
 
-  // Rows the read-out has passed go back to the ring
+  // Rows the read-out has passed go back to the ring. A walked load frees
+  // the rows its walk has passed in every cycle, not only as a beat leaves.
+  // A segment walk can need more rows than the ring holds to complete one
+  // field beat, and would otherwise wait for rows that only that beat's
+  // departure frees.
   logic [6:0] freed_d;
 
   always_comb begin
     freed_d = ro_freed_q;
-    if (ro_last) begin
+    if (ro_go && ro_last) begin
       freed_d = head_rows;
     end else if (walked) begin
       freed_d = g_passed;
-    end else if (rel1 > $signed({1'b0, info.row_count})) begin
+    end else if (ro_go && rel1 > $signed({1'b0, info.row_count})) begin
       freed_d = info.row_count;
-    end else if (rel1 > 0) begin
+    end else if (ro_go && rel1 > 0) begin
       freed_d = 7'(rel1);
     end
   end
@@ -346,12 +350,14 @@ module ncv_mem_readout
       ro_field_q <= '0;
       ro_fault_q <= '0;
       ro_freed_q <= '0;
-    end else if (ro_go) begin
-      ro_k_q     <= ro_k_q + BeatIdxW'(1);
-      ro_ek_q    <= ro_ek_q + BeatIdxW'(ro_field_last);
-      ro_field_q <= ro_field_last ? 3'd0 : ro_field_q + 3'd1;
-      ro_fault_q <= beat_fault;
+    end else begin
       ro_freed_q <= freed_d;
+      if (ro_go) begin
+        ro_k_q     <= ro_k_q + BeatIdxW'(1);
+        ro_ek_q    <= ro_ek_q + BeatIdxW'(ro_field_last);
+        ro_field_q <= ro_field_last ? 3'd0 : ro_field_q + 3'd1;
+        ro_fault_q <= beat_fault;
+      end
     end
   end
 
@@ -369,10 +375,8 @@ module ncv_mem_readout
   logic [RowCntW-1:0] free_step;
   logic [RowCntW-1:0] rows_free_q;
   logic [RowCntW-1:0] rows_free_base;
-  logic [RowCntW-1:0] go_step;
 
   assign free_step = RowCntW'(freed_d - ro_freed_q);
-  assign go_step   = ro_go ? free_step : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,7 +384,7 @@ module ncv_mem_readout
     end else if (head_flush) begin
       free_total_q <= flush_total;
     end else begin
-      free_total_q <= free_total_q + go_step;
+      free_total_q <= free_total_q + free_step;
     end
   end
 
@@ -388,7 +392,7 @@ module ncv_mem_readout
   // the flush search
   logic [RowCntW-1:0] free_kept;
 
-  assign free_kept = RowCntW'(Rows) + free_total_q + go_step;
+  assign free_kept = RowCntW'(Rows) + free_total_q + free_step;
 
   always_comb begin
     if (head_flush) begin
@@ -396,7 +400,7 @@ module ncv_mem_readout
     end else if (load_flush) begin
       rows_free_base = free_kept - flush_total;
     end else begin
-      rows_free_base = rows_free_q - (alloc_valid_i ? RowCntW'(alloc_count_i) : '0) + go_step;
+      rows_free_base = rows_free_q - (alloc_valid_i ? RowCntW'(alloc_count_i) : '0) + free_step;
     end
   end
 

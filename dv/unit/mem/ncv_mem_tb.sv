@@ -484,6 +484,11 @@ module ncv_mem_tb
   int unsigned lost_release;
   int unsigned lost_reads;
 
+  // The read with AR number r_hold_ar answers r_hold_cycles late, and the
+  // reads behind it wait in AR order
+  int          r_hold_ar = -1;
+  int unsigned r_hold_cycles;
+
   // Writes on the bus whose strobed bytes overlap must share an ID, so that
   // AXI ordering keeps them in order. Each strobed byte counts the writes
   // that hold it until their B response.
@@ -513,6 +518,7 @@ module ncv_mem_tb
 
       // The expiry marks every row of a lost read in error, so the
       // reference takes all of its blocks as error blocks
+      if (int'(ar_seen) == r_hold_ar) ar.due += r_hold_cycles;
       if (lost) begin
         for (int k = 0; k < int'(ar.beats); k++) err_block[(ar.addr>>5)+longint'(k)] = 1'b1;
         ar.due = cycle + lost_release;
@@ -2041,6 +2047,29 @@ module ncv_mem_tb
     insns[id].used = 1'b0;
   endtask
 
+  // Indexed segment load vloxseg3ei8.v at LMUL 2 (vl 128, vstart 88) whose
+  // segments all start at block byte 30, so each takes two rows, 80 in all.
+  // The read of segment 96 answers late, after beat 2 of every field has
+  // left. Finishing field 0 of beat 3 then needs the rows of segments 96 to
+  // 127, more than the ring holds beyond the 15 rows freed so far, so the
+  // walk must free the rows it passes before the next beat leaves.
+  task automatic test_segment_gather_rows();
+    int id;
+    id                = new_insn(1'b0, 0, 6, 64'h1000_2a40, 1'b0, 0);
+    insns[id].fields  = 3;
+    insns[id].indexed = 1'b1;
+    insns[id].vl      = 128;
+    insns[id].vstart  = 88;
+    for (int e = 0; e < Vlen; e++) insns[id].index[e] = 30;
+    r_hold_ar     = int'(ar_seen) + 16;
+    r_hold_cycles = 80;
+    issue_gather(id, 1'b0, Vlen);
+    wait_status(id);
+    check_load(id);
+    insns[id].used = 1'b0;
+    r_hold_ar      = -1;
+  endtask
+
   // Gathers stream behind each other, 64 elements of 8 bytes with indices
   // spread over 1 MiB
   task automatic test_gather_stream(int count, output int unsigned cycles);
@@ -3078,6 +3107,8 @@ module ncv_mem_tb
     $display("RESULT segment_load_faults errors=%0d", errors);
     test_segment_skip_rows();
     $display("RESULT segment_skip_rows errors=%0d", errors);
+    test_segment_gather_rows();
+    $display("RESULT segment_gather_rows errors=%0d", errors);
     test_old_wait(96);
     $display("RESULT old_wait errors=%0d", errors);
     test_old_flush(24);
