@@ -21,16 +21,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``mem_backpressure_waw_s610``
-     - The unit stops and the cycle watchdog ends the run at cycle 68,927,
-       with 131 of 516 instructions committed. The oldest instruction is a
-       vloxseg3ei8.v at SEW 8 and LMUL 2 with vl 128 and vstart 88,
-       dispatched at cycle 8,117, whose segments read the 32-byte blocks at
-       0x1280016ea0 and 0x1280016ec0. It sends 79 reads to these blocks,
-       the last to 0x1280016ea0 at cycle 9,348, and never completes. No AR,
-       AW, MMU request or completion follows the last read response at
-       cycle 9,620. The same seed without ``+w_after_aw`` runs the same
-       program, sends 80 reads for the load, 40 to each block, and passes.
 
 2 Features not yet verified
 ===========================
@@ -115,7 +105,7 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        with and without ``+w_after_aw``
      - 1,100
      - 1 failed (``mem_backpressure`` 610 with ``+w_after_aw``), kept as
-       ``mem_backpressure_waw_s610``
+       ``mem_backpressure_waw_s610``, which passes from cdbc252 on
 
 3 Features not built
 ====================
