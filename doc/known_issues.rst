@@ -169,7 +169,7 @@ instruction of the V extension that the interface calls legal executes.
 The following table gives each target of the requirements with its
 measured figure and the make target that measured it. The bandwidth, FMA
 chain, kill, gather and reads-outstanding figures were measured by their
-rows of ``make test`` on commit 1dc76bc, whose RTL is that of 162ae32.
+rows of ``make test`` on commit 0cbe9ad.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -208,21 +208,20 @@ rows of ``make test`` on commit 1dc76bc, whose RTL is that of 162ae32.
        right before its gather, reaches 0.474, because each gather waits for
        its index load.
    * - 400 MHz
-     - 132.3 ps
+     - 147.5 ps
      - Meets at WC and BC on the linked full netlist before placement
-       (``make synth-hier`` on commit 3b99bff, ``syn/README.rst`` section
-       6.4), with 132.3 ps of setup slack at WC, from ``ncv_agu`` into the
-       free row count of ``ncv_mem``. The paths of the unbuffered reset are
-       left out (section 3). Two unit runs show negative slack from an
-       input at the full 750 ps input budget, ``ncv_issue`` (-160.2 ps, to
-       an output that the whole design leaves unloaded) and ``ncv_mem``
-       (-29.0 ps, from ``lsu_req_i``, which leaves a register of
-       ``ncv_agu``). Only the linked run signs off the clock. After
-       placement only ``ncv_ras`` and ``ncv_dispatch`` are timed, both
-       meeting.
+       (``make synth-hier`` on the RTL of commit ad15fe5,
+       ``syn/README.rst`` section 6.4), with 147.5 ps of setup slack at WC
+       inside ``ncv_ialu`` and 298.5 ps on the worst path between units.
+       The paths of the unbuffered reset are left out (section 3). The unit
+       run of ``ncv_issue`` shows -160.2 ps from an input at the full
+       750 ps input budget to an output that the whole design leaves
+       unloaded. Only the linked run signs off the clock. After placement
+       ``ncv_ras``, ``ncv_dispatch``, ``ncv_rename`` and the reduced
+       ``ncv_rob`` are timed, all meeting.
    * - Mutants
      - 64 of 65 killed
-     - ``make mutants`` in ``bash .ci/run`` on commit 162ae32, 1,738 s at
+     - ``make mutants`` in ``bash .ci/run`` on commit 4ebd21f, 1,800 s at
        six jobs. Every row of ``targeted.tsv`` is killed. Row 25 of
        ``table.tsv`` survives and is waived as equivalent by argument.
        ``eqy`` fails on 21 of 1,599 partitions of the present rename stage,

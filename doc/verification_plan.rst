@@ -187,12 +187,13 @@ as failed but does not fail the build. Any other failure, build error,
 crash or time-out fails the build. A single test is run with
 ``python3 dv/run_tests.py --only REGEX --no-build`` after ``make sim``.
 
-``bash .ci/run`` on a clean clone of commit 162ae32, with an empty HOME,
-passed in 43 minutes 28 seconds on an eight-core machine that was also
-running a layout and gate-level simulations. The parts took the times
-below, read from the run's log and the time stamps of its build folders.
+``bash .ci/run`` on a clean clone of commit 4ebd21f, with an empty HOME,
+passed in 44 minutes 27 seconds on an eight-core machine that was also
+running synthesis, a gate-level build and a second test run, with a load of
+11 to 15. The parts took the times below, read from the run's log and the
+time stamps of its build folders.
 
-.. list-table:: CI run time on commit 162ae32
+.. list-table:: CI run time on commit 4ebd21f
    :header-rows: 1
    :widths: 40 20 40
 
@@ -207,16 +208,22 @@ below, read from the run's log and the time stamps of its build folders.
      -
    * - ``make test``
      - 11 min
-     - 160 passed, ``reads_outstanding`` failed as listed
+     - 166 passed, ``reads_outstanding`` and ``mem_backpressure_waw_s610``
+       failed as listed at that commit
    * - ``make elab``
      - under 1 min
      -
    * - ``make formal FORMAL_JOBS=4``
      - 2 min
-     - 17 of 17 passed, 95 s of proofs
+     - 17 of 17 passed, 91 s of proofs
    * - ``make mutants MUTANT_JOBS=6``
-     - 29 min
-     - 1,738 s, 64 of 65 killed, row 25 waived
+     - 30 min
+     - 1,800 s, 64 of 65 killed, row 25 waived
+
+The later fix of the read-out's row release (``mem_backpressure_waw_s610``)
+was checked with ``make test`` on commit 0cbe9ad, where that row passes and
+``reads_outstanding`` is the one listed failure, and with mutant rows 59 and
+60, which it touches.
 
 3 Tests
 =======
@@ -775,8 +782,7 @@ of the code that the SECDED unit test also uses.
 The targets are measured against the fixed memory mode (40 cycles from AR or AW
 handshake to the first R beat or B, no backpressure), with the host committing
 in the completion cycle. Each figure is printed by its row of ``make test``,
-and the results below were measured by those rows on commit 1dc76bc, whose
-RTL is that of 162ae32. The following table gives the definition of each
+and the results below were measured by those rows on commit 0cbe9ad. The following table gives the definition of each
 figure, its target and that result.
 
 .. list-table:: Targets
@@ -932,7 +938,7 @@ the wrappers, their invariants, their limits and the time of each proof.
 Every proof must be decided. A failed, bounded or undecided proof, an error
 or a run past the time limit fails the target. The following table lists the
 proof files. Every one of their 17 proofs passed in ``make formal`` on commit
-10190aa, and again in the CI run of section 2 on commit 162ae32.
+10190aa, and again in the CI run of section 2 on commit 4ebd21f.
 
 .. list-table:: Proof files
    :header-rows: 1
@@ -995,7 +1001,7 @@ both tables are waived, each with its reason. The drawing rules, the tests
 of each unit and the per-row results are given in ``dv/mutants/README.rst``.
 
 The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
-``bash .ci/run`` on commit 162ae32, both tables whole.
+``bash .ci/run`` on commit 4ebd21f, both tables whole.
 
 .. list-table:: Mutation results
    :header-rows: 1
