@@ -228,15 +228,15 @@ rows of ``make test`` on commit 0cbe9ad.
        so the equivalence is not proved (``dv/mutants/README.rst``
        section 4.2).
    * - Coverage
-     - 99.2 % lines, 98.6 % branches
-     - Meets 90 % of each (``make coverage`` on commit 1dc76bc, top-level
-       suite only, failing tests not merged). 143 of the 144 simulator tests
-       passed and were merged (``reads_outstanding`` is the one not merged),
-       and every cover point of the verification plan was hit. Every
-       exclusion in ``dv/coverage/exclusions.tsv`` (161 points) carries its
-       reason. Two runs with ``JOBS=2 COV_JOBS=2`` on a shared machine
-       took 511 s and 550 s for the instrumented build and 242 s and 314 s
-       for the test runs, and held at most 3.3 GB (sampled every 10 s).
+     - 99.1 % lines, 98.6 % branches
+     - Meets 90 % of each (``make coverage`` on commit 0cbe9ad, top-level
+       suite only, failing tests not merged). 150 of the 151 simulator
+       tests passed and were merged (``reads_outstanding`` is the one not
+       merged), and every cover point of the verification plan was hit.
+       Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
+       reason. The run with ``JOBS=3 COV_JOBS=3`` took 6.5 minutes on a
+       lightly loaded machine. The fold arms of ``ncv_perm`` that only a
+       unit with fewer than four lanes takes count as uncovered branches.
        ``make coverage`` is kept out of CI as a release check.
 
 5 Weaknesses

@@ -864,8 +864,8 @@ whose RTL is that of f41e2db.
 
 Line and branch coverage of the top-level suite has a target of 90 % of
 each. The following table gives the figures per unit (the files
-``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 1dc76bc, with
-the 143 passing simulator tests merged and ``reads_outstanding`` left out.
+``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 0cbe9ad, with
+the 150 passing simulator tests merged and ``reads_outstanding`` left out.
 The exclusions, and the uncovered points known to be out of reach of the
 top-level tests, are given in ``dv/coverage/README.rst`` section 3.
 
@@ -877,8 +877,8 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - Lines
      - Branches
    * - ``ncv_agu``
-     - 100.0 % (119/119)
-     - 100.0 % (202/202)
+     - 100.0 % (123/123)
+     - 100.0 % (214/214)
    * - ``ncv_dispatch``
      - 100.0 % (283/283)
      - 94.9 % (74/78)
@@ -895,11 +895,11 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - 94.8 % (73/77)
      - 97.6 % (121/124)
    * - ``ncv_mem``
-     - 99.4 % (318/320)
-     - 97.7 % (563/576)
+     - 98.8 % (320/324)
+     - 99.0 % (568/574)
    * - ``ncv_perm``
      - 99.7 % (345/346)
-     - 98.8 % (320/324)
+     - 96.7 % (323/334)
    * - ``ncv_ram``
      - 100.0 % (1/1)
      - 100.0 % (2/2)
@@ -925,8 +925,8 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - 100.0 % (34/34)
      - 100.0 % (50/50)
    * - Total
-     - 99.2 % (1842/1856)
-     - 98.6 % (2019/2048)
+     - 99.1 % (1848/1864)
+     - 98.6 % (2039/2068)
 
 6 Formal proofs
 ===============
