@@ -235,8 +235,10 @@ rows of ``make test`` on commit 0cbe9ad.
        merged), and every cover point of the verification plan was hit.
        Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
        reason. The run with ``JOBS=3 COV_JOBS=3`` took 6.5 minutes on a
-       lightly loaded machine. The fold arms of ``ncv_perm`` that only a
-       unit with fewer than four lanes takes count as uncovered branches.
+       lightly loaded machine. ``ncv_perm`` has 11 uncovered branches
+       (4 before it took its lane count from ``Cfg``), 9 of them in
+       ``ncv_perm.sv``, ``ncv_perm_red.sv`` and ``ncv_perm_xbar.sv``, the
+       files of the lane fold. They have not been checked point by point.
        ``make coverage`` is kept out of CI as a release check.
 
 5 Weaknesses
