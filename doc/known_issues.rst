@@ -158,9 +158,11 @@ instruction of the V extension that the interface calls legal executes.
        reset check passes on ``ncv_vrf``, which has no testbench.
        ``make gate-top-sim`` passes ``kernel_unit_stride_add`` on the linked
        netlist of the same RTL, and ``make gate-top-xinit`` passes on the
-       linked netlist of the present RTL. The unit netlists of the present
-       RTL, which takes its sizes from ``Cfg`` and splits a burst with a
-       poisoned mask word, have not been simulated. The reset check drives
+       linked netlist of the RTL of commit ad15fe5, which differs from the
+       present RTL only in the read-out row release of ``ncv_mem``. The
+       netlists of the present RTL, which takes its sizes from ``Cfg``,
+       splits a burst with a poisoned mask word and releases walked rows as
+       they are passed, have not been simulated in operation. The reset check drives
        every input idle, and no run has used cell or wire delays.
 
 4 Targets
@@ -208,17 +210,19 @@ rows of ``make test`` on commit 0cbe9ad.
        right before its gather, reaches 0.474, because each gather waits for
        its index load.
    * - 400 MHz
-     - 147.5 ps
+     - 31.7 ps
      - Meets at WC and BC on the linked full netlist before placement
-       (``make synth-hier`` on the RTL of commit ad15fe5,
-       ``syn/README.rst`` section 6.4), with 147.5 ps of setup slack at WC
-       inside ``ncv_ialu`` and 298.5 ps on the worst path between units.
-       The paths of the unbuffered reset are left out (section 3). The unit
-       run of ``ncv_issue`` shows -160.2 ps from an input at the full
-       750 ps input budget to an output that the whole design leaves
-       unloaded. Only the linked run signs off the clock. After placement
-       ``ncv_ras``, ``ncv_dispatch``, ``ncv_rename`` and the reduced
-       ``ncv_rob`` are timed, all meeting.
+       (``make synth-hier`` on the RTL of commit 0cbe9ad,
+       ``syn/README.rst`` section 6.4), with 31.7 ps of setup slack at WC
+       from the flush output of ``ncv_rob`` into the free row count of
+       ``ncv_mem``. The paths of the unbuffered reset are left out
+       (section 3). Two unit runs show negative slack from an input at the
+       full 750 ps input budget, ``ncv_issue`` (-160.2 ps, to an output
+       that the whole design leaves unloaded) and ``ncv_mem`` (-63.8 ps,
+       from ``flush_i`` to ``axi_req_o``, which in the whole design starts
+       at a register of ``ncv_rob``). Only the linked run signs off the
+       clock. After placement ``ncv_ras``, ``ncv_dispatch``,
+       ``ncv_rename`` and the reduced ``ncv_rob`` are timed, all meeting.
    * - Mutants
      - 64 of 65 killed
      - ``make mutants`` in ``bash .ci/run`` on commit 4ebd21f, 1,800 s at
