@@ -85,9 +85,15 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
-# ncv_vrf has 5,587 port bits, which crowd the die edge at 40 %
+# ncv_vrf has 5,587 port bits, which crowd the die edge at 40 %. At 25 %
+# global routing still overflowed on 195 edges next to the pins, with the
+# platform holding back a quarter of every layer's tracks, so the unit holds
+# back a tenth instead and gets more congestion iterations.
 ifeq ($(UNIT),ncv_vrf)
-export CORE_UTILIZATION ?= 25
+export CORE_UTILIZATION         ?= 25
+export FASTROUTE_TCL             =
+export ROUTING_LAYER_ADJUSTMENT ?= 0.10
+export GLOBAL_ROUTE_ARGS        ?= -congestion_iterations 60 -congestion_report_iter_step 5 -verbose
 endif
 
 export CORE_UTILIZATION ?= 40
