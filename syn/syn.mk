@@ -24,8 +24,11 @@ PNR_REDUCE_ncv_agu   := tlb_entries:4 tlb_misses:1
 PNR_REDUCE_ncv_issue := queue_entries:2 stream_beats:2 sequencer_slots:2
 PNR_REDUCE_ncv_perm  := lanes:1
 PNR_REDUCE_ncv_mem   := rob_entries:8 read_ids:8 write_ids:4 store_beats:32
-PNR_REDUCE_ncv_ialu  := lanes:1
-PNR_REDUCE_ncv_fpu   := lanes:1
+
+# ncv_ialu and ncv_fpu still hold over 80,000 cells at one lane, past what
+# the flow routes in 24 GB, so each is laid out as the modules of one lane
+PNR_SLICES_ncv_ialu  := ncv_ialu_mul_slice ncv_ialu_alu_lane ncv_ialu_div_lane
+PNR_SLICES_ncv_fpu   := ncv_fpu_fma ncv_fpu_divsqrt ncv_fpu_cvt ncv_fpu_misc
 
 # The resource sharing pass had not finished after 30 minutes in ncv_mem,
 # after 40 minutes in ncv_perm and after 18 minutes in ncv_issue
@@ -436,7 +439,8 @@ gate-top-rtl:
 # ----------------------------------------------------------------------------
 
 # `make pnr UNIT=ncv_vrf` lays out one unit, plain `make pnr` every unit in turn
-PNR_LIST      = $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
+PNR_NAMES     = $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
+PNR_LIST      = $(foreach unit,$(PNR_NAMES),$(or $(PNR_SLICES_$(unit)),$(unit)))
 
 pnr: syn-tools
 	@failed=""; \
