@@ -779,9 +779,10 @@ has an untranslated element. A fault is kept as the lowest faulting element.
 Past a load fault the remaining bursts still take their rows, and only the
 final one is sent, as a skip carrying the last flag.
 
-An active element whose mask bit comes from a poisoned v0 word faults with
-cause 19. A unit-stride burst that holds such an element is sent first as a
-fault request that takes no rows and is never last (a note), and the burst
+An element whose mask bit comes from a poisoned v0 word counts as active,
+whatever the bit holds, and faults with cause 19. A unit-stride burst that
+holds such an element is sent first as a fault request that takes no rows
+and is never last (a note), and the burst
 is then offered again. When clean active elements lie below the faulting
 element, the second request is the body of the burst: the beats below the
 faulting element's first byte, plus the beat in which it starts when the
@@ -1442,7 +1443,7 @@ of being selected from the registered row states (section 9.2). No further
 stage may be added on this path.
 
 The following table gives the stream figures of the memory engines alone,
-measured by ``make unit-mem`` on commit 1dc76bc. The whole-unit figures are
+measured by ``make unit-mem`` on commit 27b6203. The whole-unit figures are
 the targets of the verification plan, section 5.
 
 .. list-table:: Load stream figures

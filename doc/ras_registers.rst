@@ -321,12 +321,19 @@ block.
    * - ``ras_collisions``
      - Corrected and uncorrectable lanes in one register file beat, and more
        than seven errors of one class in one cycle from the four banks
-   * - ``ldb_single``, ``ldb_double``, ``stb_single``, ``stb_double``
+   * - ``ldb_single``, ``ldb_double``, ``ldb_double_first``,
+       ``stb_single``, ``stb_double``
      - One flipped word in each buffer, counted and logged with row and lane
+   * - ``ldb_double_unused``
+     - An uncorrectable load buffer word that no active element takes a byte
+       of, counted as ``LDB_UE`` without a trap
    * - ``ldb_two_classes``, ``buffer_collisions``
      - Two classes and eight errors in one buffer event
    * - ``watchdog``
      - ``RD_TIMEOUT``, quarantine, ``LATE_RSP`` and the interrupt
+   * - ``lost_write``, ``lost_write_chained``
+     - ``WR_TIMEOUT`` logged with the AWID and the write address, the
+       interrupt, quarantine and ``LATE_RSP`` for each released B response
    * - ``ras_log``
      - Misaligned accesses, ``LOG_ADDR_HI`` and a saturated ``WR_ERR``
        counter after a store answered with SLVERR above 4 GiB
