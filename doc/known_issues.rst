@@ -127,7 +127,7 @@ instruction of the V extension that the interface calls legal executes.
    * - Reset distribution
      - The synchronized reset of the top level drives about 128,800 reset
        pins and the gating of the port handshakes. Before placement it has
-       no buffers, so its paths (-15,953.5 ps at WC into ``apb_rsp_o``) and
+       no buffers, so its paths (-15,954.4 ps at WC into ``apb_rsp_o``) and
        the recovery and removal checks are left out of the synthesis
        figures. They are timed only in a layout, and the full design is not
        laid out as one block.
