@@ -106,6 +106,13 @@ signature stays in the suite. The sweeps on recent RTL are given below.
      - 1,100
      - 1 failed (``mem_backpressure`` 610 with ``+w_after_aw``), kept as
        ``mem_backpressure_waw_s610``, which passes from cdbc252 on
+   * - 27b6203
+     - Seeds 700 to 719 of 43 memory, speculation and FP reduction test
+       configurations, seeds 700 to 779 of ``random_spec``,
+       ``reset_traffic_stores`` and ``mem_backpressure`` with and without
+       ``+w_after_aw``
+     - 1,100
+     - All passed
 
 3 Features not built
 ====================
