@@ -6,11 +6,16 @@
 MUTANT_JOBS ?= 2
 MUTANT_ROWS ?=
 
-.PHONY: mutants mutants-draw mutants-draw-areas mutants-head
+.PHONY: mutants mutants-draw mutants-draw-areas mutants-head mutant-equiv
 
 mutants:
 	python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
 	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS))
+
+# Proves each row of equiv.tsv equivalent and its control fault not, outside
+# CI because it takes a few minutes
+mutant-equiv:
+	python3 dv/mutants/equiv.py --build $(abspath $(BUILD))/mutant-equiv
 
 mutants-head:
 	rm -rf $(BUILD)/mutants/head
