@@ -234,9 +234,11 @@ rows of ``make test`` on commit 0cbe9ad.
      - 64 of 65 killed
      - ``make mutants`` in ``bash .ci/run`` on commit 4ebd21f, 1,800 s at
        six jobs. Every row of ``targeted.tsv`` is killed. Row 25 of
-       ``table.tsv`` survives and is waived as equivalent by argument.
-       ``eqy`` fails on 21 of 1,599 partitions of the present rename stage,
-       so the equivalence is not proved (``dv/mutants/README.rst``
+       ``table.tsv`` survives and is waived as equivalent. It is proved
+       sequentially equivalent at the product configuration by ``make
+       mutant-equiv`` on commit e1d5d87 (Yosys ``equiv_simple`` on paired
+       registers and ABC ``dsec``, 60 s for the row and 180 s with the
+       control fault), which is kept out of CI (``dv/mutants/README.rst``
        section 4.2).
    * - Coverage
      - 99.1 % lines, 98.6 % branches

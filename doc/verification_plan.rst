@@ -1017,8 +1017,8 @@ The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
        bench case ``read_expiry`` kills rows 58, 64 and 65.
    * - ``table.tsv``
      - 29 of 30
-     - Row 25 survives and is waived as equivalent by argument, the only
-       waiver of both tables.
+     - Row 25 survives and is waived as equivalent, the only waiver of both
+       tables. ``make mutant-equiv`` proves it equivalent, outside CI.
 
 8 Not covered
 =============

@@ -76,7 +76,7 @@ outstanding were measured by their rows of `make test` on commit 0cbe9ad.
 | Reads outstanding | 48 from one gather or from vle64.v loads that each cross a 128-byte boundary, 16 from a vle64.v stream at LMUL 2 | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
 | Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 31.7 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,362,881 cells (RTL of commit 0cbe9ad, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (`bash .ci/run` on commit 4ebd21f) | all pass | `make formal` |
-| Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit 4ebd21f (1,800 s at six jobs): row 25 waived as equivalent (argued, not proved on the present rename stage) | 65, at most two waived | `make mutants` |
+| Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit 4ebd21f (1,800 s at six jobs): row 25 waived as equivalent, proved by `make mutant-equiv` on commit e1d5d87 (Yosys and ABC `dsec`, product configuration, 180 s) | 65, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.1 % lines, 98.6 % branches (commit 0cbe9ad, per unit in `doc/verification_plan.rst` section 5) | 90 % | `make coverage` |
 | Layout of every unit at 400 MHz | `ncv_ras`, `ncv_dispatch` and `ncv_rename` at full size and `ncv_rob` at 16 entries routed with 0 DRC and no negative slack (`syn/README.rst` section 6.3). `ncv_vrf` fails global routing, `ncv_agu` has not been run, and the other five units are past what the flow routes on this machine even at their smallest configurations (`doc/known_issues.rst`) | every unit, no negative slack | `make pnr UNIT=<unit>` |
 
@@ -106,7 +106,8 @@ make -k lint test elab formal mutants FORMAL_JOBS=4 MUTANT_JOBS=6
 `.ci/run` installs what the checks need and runs this command. `make formal`
 runs the SymbiYosys proofs in `formal/`, and `make mutants` applies each
 deliberate test bug of `dv/mutants/table.tsv` and `dv/mutants/targeted.tsv` to a copy of the RTL and runs
-its test. `make model` runs the Murphi models, `make coverage` measures line
+its test. `make mutant-equiv` proves the waived row 25 equivalent to the
+RTL. `make model` runs the Murphi models, `make coverage` measures line
 and branch coverage of the top-level suite, and `make synth` and `make pnr`
 run the implementation flow (`make synth-hier` synthesizes the units one at
 a time and times the linked netlist, and `make gate UNIT=<unit>` runs a
