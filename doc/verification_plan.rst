@@ -530,6 +530,19 @@ checks. Rows that differ only in the seed share a line.
        burst never crosses 128 bytes and each element is accessed once.
    * - ``bw_copy``, ``bw_vse64_shared``
      - Reported figures of section 5, with results compared with the model
+   * - ``compress_full``
+     - ``vcompress.vm`` at vl = VLMAX with every mask bit set, at every SEW
+       and LMUL, so that the last packed element ends the destination group,
+       and once more with one mask bit clear, every destination compared
+   * - ``fp_reduction_inf``
+     - Ordered and unordered FP sums, single-width at SEW 32 and 64 and
+       widening from SEW 32, with a +inf and a -inf among the elements or in
+       vs1[0] (invalid, canonical NaN), and with the -inf masked off
+   * - ``reduction_contention``
+     - 96 ``vredsum.vs`` at SEW 64 and LMUL 1 whose old destination is read
+       while two to five ALU, multiply and FP operations and store reads of
+       that register wait on its banks, so that the write-back of some
+       reductions waits for the old beats (seen in the coverage report only)
 
 The tests from ``mem_matrix_strided_s1`` to ``poison_store_forms`` store the
 destination group of every load to its own place in memory right after the

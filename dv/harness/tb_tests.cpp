@@ -1779,6 +1779,9 @@ const std::map<std::string, TestFunction> &tests() {
       {"strided_store_long", test_strided_store_long},
       {"bw_copy", test_bw_copy},
       {"bw_vse64_shared", test_bw_vse64_shared},
+      {"compress_full", test_compress_full},
+      {"fp_reduction_inf", test_fp_reduction_inf},
+      {"reduction_contention", test_reduction_contention},
   };
   return registry;
 }

@@ -71,6 +71,11 @@ bool test_ras_log(Harness &h);
 bool test_store_load_order(Harness &h);
 bool test_gather_index_widths(Harness &h);
 
+// Compress, FP reduction and read contention tests of tb_tests_perm.cpp
+bool test_compress_full(Harness &h);
+bool test_fp_reduction_inf(Harness &h);
+bool test_reduction_contention(Harness &h);
+
 // Buffer bit flips, x0 strides and trimmed vl of tb_tests_ras.cpp
 bool test_ldb_single(Harness &h);
 bool test_ldb_double(Harness &h);
