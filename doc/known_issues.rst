@@ -232,18 +232,22 @@ rows of ``make test`` on commit 0cbe9ad.
        so the equivalence is not proved (``dv/mutants/README.rst``
        section 4.2).
    * - Coverage
-     - 99.1 % lines, 98.6 % branches
-     - Meets 90 % of each (``make coverage`` on commit 0cbe9ad, top-level
-       suite only, failing tests not merged). 150 of the 151 simulator
+     - 99.2 % lines, 99.1 % branches
+     - Meets 90 % of each (``make coverage`` on commit a847d3f, top-level
+       suite only, failing tests not merged). 153 of the 154 simulator
        tests passed and were merged (``reads_outstanding`` is the one not
        merged), and every cover point of the verification plan was hit.
        Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
-       reason. The run with ``JOBS=3 COV_JOBS=3`` took 6.5 minutes on a
-       lightly loaded machine. ``ncv_perm`` has 11 uncovered branches
-       (4 before it took its lane count from ``Cfg``), 9 of them in
-       ``ncv_perm.sv``, ``ncv_perm_red.sv`` and ``ncv_perm_xbar.sv``, the
-       files of the lane fold. They have not been checked point by point.
-       ``make coverage`` is kept out of CI as a release check.
+       reason. The test run with ``JOBS=2 COV_JOBS=2`` took 418 s on a
+       shared machine. ``ncv_perm`` has no uncovered line or branch. Eight
+       of its branches, which four lanes never take, are excluded with
+       their reasons. ``compress_full``, ``fp_reduction_inf`` and
+       ``reduction_contention`` reach a compress that fills its group, a
+       sum of opposite infinities and a reduction write-back that waits for
+       its old destination. ``reduction_contention`` depends on VRF bank
+       timing and does not check by itself that a write-back waited, so
+       only the coverage report shows it. ``make coverage`` is kept out of
+       CI as a release check.
 
 5 Weaknesses
 ============

@@ -877,8 +877,8 @@ whose RTL is that of f41e2db.
 
 Line and branch coverage of the top-level suite has a target of 90 % of
 each. The following table gives the figures per unit (the files
-``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 0cbe9ad, with
-the 150 passing simulator tests merged and ``reads_outstanding`` left out.
+``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit a847d3f, with
+the 153 passing simulator tests merged and ``reads_outstanding`` left out.
 The exclusions, and the uncovered points known to be out of reach of the
 top-level tests, are given in ``dv/coverage/README.rst`` section 3.
 
@@ -911,8 +911,8 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - 98.8 % (320/324)
      - 99.0 % (568/574)
    * - ``ncv_perm``
-     - 99.7 % (345/346)
-     - 96.7 % (323/334)
+     - 100.0 % (346/346)
+     - 100.0 % (316/316)
    * - ``ncv_ram``
      - 100.0 % (1/1)
      - 100.0 % (2/2)
@@ -938,8 +938,8 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - 100.0 % (34/34)
      - 100.0 % (50/50)
    * - Total
-     - 99.1 % (1848/1864)
-     - 98.6 % (2039/2068)
+     - 99.2 % (1849/1864)
+     - 99.1 % (2032/2050)
 
 6 Formal proofs
 ===============
