@@ -530,6 +530,19 @@ checks. Rows that differ only in the seed share a line.
        burst never crosses 128 bytes and each element is accessed once.
    * - ``bw_copy``, ``bw_vse64_shared``
      - Reported figures of section 5, with results compared with the model
+   * - ``compress_full``
+     - ``vcompress.vm`` at vl = VLMAX with every mask bit set, at every SEW
+       and LMUL, so that the last packed element ends the destination group,
+       and once more with one mask bit clear, every destination compared
+   * - ``fp_reduction_inf``
+     - Ordered and unordered FP sums, single-width at SEW 32 and 64 and
+       widening from SEW 32, with a +inf and a -inf among the elements or in
+       vs1[0] (invalid, canonical NaN), and with the -inf masked off
+   * - ``reduction_contention``
+     - 96 ``vredsum.vs`` at SEW 64 and LMUL 1 whose old destination is read
+       while two to five ALU, multiply and FP operations and store reads of
+       that register wait on its banks, so that the write-back of some
+       reductions waits for the old beats (seen in the coverage report only)
 
 The tests from ``mem_matrix_strided_s1`` to ``poison_store_forms`` store the
 destination group of every load to its own place in memory right after the
@@ -864,8 +877,8 @@ whose RTL is that of f41e2db.
 
 Line and branch coverage of the top-level suite has a target of 90 % of
 each. The following table gives the figures per unit (the files
-``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 0cbe9ad, with
-the 150 passing simulator tests merged and ``reads_outstanding`` left out.
+``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit a847d3f, with
+the 153 passing simulator tests merged and ``reads_outstanding`` left out.
 The exclusions, and the uncovered points known to be out of reach of the
 top-level tests, are given in ``dv/coverage/README.rst`` section 3.
 
@@ -898,8 +911,8 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - 98.8 % (320/324)
      - 99.0 % (568/574)
    * - ``ncv_perm``
-     - 99.7 % (345/346)
-     - 96.7 % (323/334)
+     - 100.0 % (346/346)
+     - 100.0 % (316/316)
    * - ``ncv_ram``
      - 100.0 % (1/1)
      - 100.0 % (2/2)
@@ -925,8 +938,8 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - 100.0 % (34/34)
      - 100.0 % (50/50)
    * - Total
-     - 99.1 % (1848/1864)
-     - 98.6 % (2039/2068)
+     - 99.2 % (1849/1864)
+     - 99.1 % (2032/2050)
 
 6 Formal proofs
 ===============
