@@ -278,6 +278,7 @@ module ncv_perm_gather
       .high_i       ('0),
       .high_poison_i('0),
       .index_i      (xbar_index),
+      .zero_i       ('0),
       .data_o       (xbar_chunk),
       .poison_o     (xbar_chunk_poison)
   );

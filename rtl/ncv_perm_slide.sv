@@ -69,6 +69,7 @@ module ncv_perm_slide
       .high_i       (high_data),
       .high_poison_i(high_poison),
       .index_i      (funnel_index),
+      .zero_i       ('0),
       .data_o       (data_o),
       .poison_o     (poison_o)
   );

@@ -4,7 +4,7 @@
 // ============================================================================
 
 // Output byte j takes input byte index_i[j] of the 64-byte pair {high, low},
-// with its lane poison
+// with its lane poison, or zero when zero_i[j] is set.
 module ncv_perm_xbar
   import ncv_pkg::*;
 #(
@@ -15,6 +15,7 @@ module ncv_perm_xbar
     input  beat_t                            high_i,
     input  lane_mask_t                       high_poison_i,
     input  logic       [  OutBytes-1:0][5:0] index_i,
+    input  logic       [  OutBytes-1:0]      zero_i,
     output logic       [8*OutBytes-1:0]      data_o,
     output logic       [  OutBytes-1:0]      poison_o
 );
@@ -36,8 +37,13 @@ module ncv_perm_xbar
 
   always_comb begin
     for (int unsigned out_idx = 0; out_idx < OutBytes; out_idx++) begin
-      data_o[8*out_idx+:8] = pair_bytes[index_i[out_idx]];
-      poison_o[out_idx]    = pair_poison[index_i[out_idx]];
+      if (zero_i[out_idx]) begin
+        data_o[8*out_idx+:8] = 8'h00;
+        poison_o[out_idx]    = 1'b0;
+      end else begin
+        data_o[8*out_idx+:8] = pair_bytes[index_i[out_idx]];
+        poison_o[out_idx]    = pair_poison[index_i[out_idx]];
+      end
     end
   end
 
