@@ -828,7 +828,10 @@ bool Harness::commit_oldest() {
   if (record.prog >= 0 && decoded.legal && !form.empty()) forms_executed[form]++;
 
   if (poisoned != hw_error_at.end()) {
-    compare_completion(record, expected, true);
+    // An address fault at the element of a poisoned data word is reported
+    // in place of the hardware error, so hw_err follows the model's cause
+    compare_completion(record, expected,
+                       expected.exception && expected.cause == ncv::CAUSE_HARDWARE_ERROR);
   } else if (hw_expected) {
     const RtlCompletion &seen = record.completion;
     checker.expect(seen.exc && seen.hw_err && seen.cause == ncv::CAUSE_HARDWARE_ERROR, cycle_,
@@ -872,7 +875,8 @@ void Harness::handle_trap(const Record &record, const ncv::Completion &expected)
   if (record.prog < 0) return;
   size_t prog = size_t(record.prog);
   if (!expected.exception || expected.cause == ncv::CAUSE_ILLEGAL_INSN ||
-      expected.cause == ncv::CAUSE_HARDWARE_ERROR || expected.vl_trimmed) {
+      expected.cause == ncv::CAUSE_HARDWARE_ERROR || expected.vl_trimmed ||
+      no_restart.count(prog)) {
     next_prog_ = prog + 1;
     return;
   }

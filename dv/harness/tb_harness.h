@@ -244,6 +244,11 @@ class Harness {
   // before it traps, and a store yields to an address fault at the element.
   std::set<size_t> hw_error_data;
 
+  // Program indices whose page or access fault the host does not restart.
+  // It goes on with the next instruction, so the state that the trap left
+  // can be read.
+  std::set<size_t> no_restart;
+
   // Committed program instructions by access form
   std::map<std::string, unsigned> forms_executed;
 
