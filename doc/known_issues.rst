@@ -39,22 +39,11 @@ The following rules are checked in part only.
 
    * - Rule
      - Where it is checked
-   * - Segment that faults partway
-     - The model keeps every field in the registers (``doc/interface.rst``
-       section 4) and in memory, where Spike writes the fields below the
-       faulting one. The kernels place their faults on a segment boundary,
-       so the rule is checked by hand-computed cases in ``model_selftest``
-       only.
    * - Trimmed vl of a fault-only-first load
      - Not compared with Spike, because every replayed instruction takes vl
        from the Spike log. ``model_selftest`` checks the model, and
        ``fault_first_trim`` compares the vl that the unit reports with the
        model and with the position of the fault in about 50 loads per seed.
-   * - Index EEW against every SEW and LMUL for indexed stores
-     - ``model_selftest`` only.
-   * - Address fault ahead of poisoned store data at one element
-     - ``model_selftest`` only. ``poison_store`` and ``poison_store_forms``
-       place no address fault on a poisoned element.
    * - Buffer bit flips
      - The tests flip data bits only, because they find a word in its row by
        content, and the check bits cannot be found that way.

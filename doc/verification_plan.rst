@@ -30,7 +30,10 @@ The harness contains the following models.
        kill-all is not drawn while the unit would take a waiting dispatch,
        and the host may restart with the oldest discarded instruction in
        the kill-all cycle itself. A dispatch that still waits after a
-       kill-all or a trap commit is withdrawn.
+       kill-all or a trap commit is withdrawn. After the page or access
+       fault of an instruction that a test names, the host goes on with the
+       next instruction instead of restarting, so the state that the trap
+       left can be stored and compared.
    * - AXI memory
      - Random latency (10 to 60 cycles by default), AR, AW and W backpressure,
        responses reordered across IDs, SLVERR and DECERR blocks, lost read
@@ -101,6 +104,8 @@ lists them.
 A test names the instructions that must complete with a hardware error. Where
 the poisoned word is an address, index or data word of a memory access, the
 model faults that element with cause 19 and the whole completion is compared.
+For the data word of a store, the model reports an address fault at the same
+element in place of the hardware error, and ``hw_err`` is then expected clear.
 Where it is a source of any other instruction, the destination is poisoned,
 so its value, fflags, vxsat and scalar are not compared. The interface does
 not define them for that case.
@@ -121,7 +126,8 @@ simulation.
      - Cycle limit
      - Stall bound
    * - The four ``mem_matrix`` tests, ``reset_traffic_stores``,
-       ``mem_faults_forms``, ``store_load_order``, ``gather_index_widths``
+       ``mem_faults_forms``, ``store_load_order``, ``gather_index_widths``,
+       ``store_index_matrix``, ``segment_fault_partway``
      - 2,000,000
      - 20,000
    * - ``mem_backpressure``
@@ -530,6 +536,16 @@ checks. Rows that differ only in the seed share a line.
        burst never crosses 128 bytes and each element is accessed once.
    * - ``bw_copy``, ``bw_vse64_shared``
      - Reported figures of section 5, with results compared with the model
+   * - ``store_index_matrix``
+     - Ordered and unordered indexed stores at every index EEW against every
+       SEW and LMUL, fractional index EMUL included, as described below
+   * - ``poison_store_fault``
+     - Stores whose faulting element also reads a poisoned data word, as
+       described below
+   * - ``segment_fault_partway``
+     - Segment stores and loads of every addressing mode and fault-only-first
+       segment loads whose first fault falls inside a segment, as described
+       below
 
 The tests from ``mem_matrix_strided_s1`` to ``poison_store_forms`` store the
 destination group of every load to its own place in memory right after the
@@ -545,6 +561,68 @@ way the case is built (the page, block and element of the fault) and is
 checked in addition to the model's completion. A SLVERR or DECERR on a write
 is not precise, so those store cases check the count of ``WR_ERR`` events
 instead of a trap.
+
+``store_index_matrix`` takes every index EEW, SEW and LMUL whose vtype is
+not reserved. The 78 points whose index EMUL lies from 1/8 to 8 get an
+ordered and an unordered store each, once masked with vl below VLMAX and
+once unmasked with vl at VLMAX half of the time, with a random vstart below
+vl one time in five. The data and index groups are reloaded from random bytes
+before each store, and the indices are clamped below 16 KiB (256 bytes for
+8-bit indices), half of the wider ones to a multiple of the element size,
+so that elements are misaligned and repeat. After every store the test
+drains memory and compares every byte with the model. The 10 points whose
+index EMUL would exceed 8 must complete with cause 2.
+
+``poison_store_fault`` flips two bits of one data word of each of ten stores
+before they are dispatched. The following table lists the cases and the
+traps that each must take in order. The restart after an address fault
+starts at the faulting element, and a trap with cause 19 is not restarted.
+Memory is compared with the model at the end, and ``VRF_UE`` must count at
+least one event per case.
+
+.. list-table:: Cases of poison_store_fault
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Store and fault
+     - Traps
+   * - ``vse64.v``, page fault and poison at element e
+     - cause 15 at e, then 19 at e
+   * - ``vse64.v``, access fault and poison at element e
+     - cause 7 at e, then 19 at e
+   * - Masked ``vse32.v``, page fault and poison at odd element e, element
+       e - 1 of the same word inactive
+     - cause 15 at e, then 19 at e
+   * - ``vsoxei64.v``, page fault and poison at element e, the other
+       elements on a page without fault
+     - cause 15 at e, then 19 at e
+   * - ``vsuxei64.v``, access fault and poison at element e, as above
+     - cause 7 at e, then 19 at e
+   * - ``vsse64.v``, page fault and poison at element e
+     - cause 15 at e, then 19 at e
+   * - ``vsseg2e64.v``, page fault in field 1 and poison in field 0 of
+       segment e, and again with the poison in field 1
+     - cause 15 at e, then 19 at e
+   * - ``vse64.v``, poison at element e, page fault at e + 1
+     - cause 19 at e
+   * - ``vse64.v``, page fault at element j, poison at e above j
+     - cause 15 at j, then 19 at e
+
+``segment_fault_partway`` places the first fault of each access inside
+segment i, either at the start of a later field or inside a field that
+crosses onto a page with a page or access fault. Each seed draws 16 stores
+and 16 loads (four of each addressing mode) and 8 fault-only-first loads,
+with two to eight fields, a random EEW, LMUL from 1/2 to 4, and a mask half
+of the time with segment i active. Besides the model's comparison, the test
+computes the outcome of section 4 of the interface specification from the
+case. A store must trap at segment i. The host then holds its commits until
+memory has been idle for 200 cycles, so the restart cannot be written, and
+the bus must hold every field of the active segments below i and no byte of
+segment i or above. A load must trap at segment i, or a fault-only-first load
+trim vl to i, and is not restarted. Its destination is then stored whole,
+and every field of every element from i on, tail included, must hold its
+old value, while the segments below i hold the loaded bytes where active
+and the old bytes or all ones where inactive.
 
 3.1 Unit testbenches
 --------------------
@@ -688,9 +766,10 @@ RTL and have not been taken again on the present tree.
      - ``mem_faults_forms``, every ``mem_matrix`` test
      - Covered. The data pages are mapped to shuffled physical pages.
    * - Fault in a later field of a segment
-     - ``mem_faults_forms``
+     - ``mem_faults_forms``, ``segment_fault_partway``
      - Covered (vlseg3e64.v and vsseg3e64.v with field 1 on the faulting
-       page or block)
+       page or block, and segment loads and stores of every addressing mode
+       with the fault at a later field or inside a field)
    * - Fault under a masked-off element
      - ``mem_faults_forms``, ``fault_first_gather``
      - Covered (no trap, or a trim at the next active element)

@@ -1779,6 +1779,9 @@ const std::map<std::string, TestFunction> &tests() {
       {"strided_store_long", test_strided_store_long},
       {"bw_copy", test_bw_copy},
       {"bw_vse64_shared", test_bw_vse64_shared},
+      {"store_index_matrix", test_store_index_matrix},
+      {"poison_store_fault", test_poison_store_fault},
+      {"segment_fault_partway", test_segment_fault_partway},
   };
   return registry;
 }

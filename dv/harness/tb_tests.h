@@ -92,6 +92,12 @@ bool test_strided_store_long(Harness &h);
 bool test_bw_copy(Harness &h);
 bool test_bw_vse64_shared(Harness &h);
 
+// Indexed store matrix, poisoned faulting stores and partway segment faults
+// of tb_tests_rules.cpp
+bool test_store_index_matrix(Harness &h);
+bool test_poison_store_fault(Harness &h);
+bool test_segment_fault_partway(Harness &h);
+
 // Every load and store form of the V extension, as the harness names them
 inline const std::vector<std::string> kEveryForm = {
     "unit-stride load",
