@@ -95,6 +95,13 @@ signature stays in the suite. The sweeps on recent RTL are given below.
      - 1,100
      - 1 failed (``mem_backpressure`` 610 with ``+w_after_aw``), kept as
        ``mem_backpressure_waw_s610``, which passes from cdbc252 on
+   * - 19b514d
+     - Seeds 2 to 41 of ``poison_store_fault`` and
+       ``segment_fault_partway``, seeds 2 to 11 of ``store_index_matrix``,
+       and with ``+w_after_aw`` seeds 12 to 16 of ``store_index_matrix``
+       and 42 to 51 of ``segment_fault_partway``
+     - 105
+     - All passed
 
 3 Features not built
 ====================

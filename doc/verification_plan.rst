@@ -563,15 +563,16 @@ is not precise, so those store cases check the count of ``WR_ERR`` events
 instead of a trap.
 
 ``store_index_matrix`` takes every index EEW, SEW and LMUL whose vtype is
-not reserved. The 78 points whose index EMUL lies from 1/8 to 8 get an
-ordered and an unordered store each, once masked with vl below VLMAX and
+not reserved. The 78 points whose index EMUL lies from 1/8 to 8 get four
+stores each, ordered and unordered, each once masked with vl below VLMAX and
 once unmasked with vl at VLMAX half of the time, with a random vstart below
 vl one time in five. The data and index groups are reloaded from random bytes
 before each store, and the indices are clamped below 16 KiB (256 bytes for
 8-bit indices), half of the wider ones to a multiple of the element size,
 so that elements are misaligned and repeat. After every store the test
-drains memory and compares every byte with the model. The 10 points whose
-index EMUL would exceed 8 must complete with cause 2.
+drains memory and compares every byte with the model. The ordered and the
+unordered store of each of the 10 points whose index EMUL would exceed 8
+must complete with cause 2.
 
 ``poison_store_fault`` flips two bits of one data word of each of ten stores
 before they are dispatched. The following table lists the cases and the
@@ -612,17 +613,46 @@ least one event per case.
 segment i, either at the start of a later field or inside a field that
 crosses onto a page with a page or access fault. Each seed draws 16 stores
 and 16 loads (four of each addressing mode) and 8 fault-only-first loads,
-with two to eight fields, a random EEW, LMUL from 1/2 to 4, and a mask half
-of the time with segment i active. Besides the model's comparison, the test
-computes the outcome of section 4 of the interface specification from the
-case. A store must trap at segment i. The host then holds its commits until
-memory has been idle for 200 cycles, so the restart cannot be written, and
-the bus must hold every field of the active segments below i and no byte of
-segment i or above. A load must trap at segment i, or a fault-only-first load
+with two to eight fields, a random EEW, LMUL from 1/2 to 4, 16-, 32- or
+64-bit indices for the indexed forms, and a mask half of the time with
+segment i active. Besides the model's comparison, the test computes the
+outcome of section 4 of the interface specification from the case. A store
+must trap at segment i. The host then holds its commits until memory has
+been idle for 200 cycles, so the restart cannot be written, and the bus must
+hold every field of the active segments below i and no other byte of the
+segments below vl. A load must trap at segment i, or a fault-only-first load
 trim vl to i, and is not restarted. Its destination is then stored whole,
 and every field of every element from i on, tail included, must hold its
 old value, while the segments below i hold the loaded bytes where active
 and the old bytes or all ones where inactive.
+
+The three tests were run on scratch copies of the RTL of commit 19b514d,
+each with one deliberate test bug of ``dv/mutants/targeted.tsv`` applied,
+seeds 1 and 2. The runs are not part of ``make mutants``. The following
+table gives the results.
+
+.. list-table:: Deliberate test bugs under the new tests
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Row
+     - Test
+     - Result
+   * - 42, 47, 48 (segment)
+     - ``segment_fault_partway``
+     - Fails on both seeds. Row 42 stops on the assertion
+       ``a_walk_in_beat``, row 48 on the bus check of a strided segment
+       store at its trap.
+   * - 49, 52 (fault-only-first)
+     - ``segment_fault_partway``
+     - Passes with the cycle counts of the unchanged RTL, so its eight
+       fault-only-first loads do not reach these lines.
+       ``fault_first_trim`` fails on both rows.
+   * - 39, 51 (scatter)
+     - ``store_index_matrix``
+     - Passes with the cycle counts of the unchanged RTL, as does
+       ``mem_matrix_indexed_s1``. Only the memory unit test kills these
+       rows.
 
 3.1 Unit testbenches
 --------------------
