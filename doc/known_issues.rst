@@ -39,22 +39,11 @@ The following rules are checked in part only.
 
    * - Rule
      - Where it is checked
-   * - Segment that faults partway
-     - The model keeps every field in the registers (``doc/interface.rst``
-       section 4) and in memory, where Spike writes the fields below the
-       faulting one. The kernels place their faults on a segment boundary,
-       so the rule is checked by hand-computed cases in ``model_selftest``
-       only.
    * - Trimmed vl of a fault-only-first load
      - Not compared with Spike, because every replayed instruction takes vl
        from the Spike log. ``model_selftest`` checks the model, and
        ``fault_first_trim`` compares the vl that the unit reports with the
        model and with the position of the fault in about 50 loads per seed.
-   * - Index EEW against every SEW and LMUL for indexed stores
-     - ``model_selftest`` only.
-   * - Address fault ahead of poisoned store data at one element
-     - ``model_selftest`` only. ``poison_store`` and ``poison_store_forms``
-       place no address fault on a poisoned element.
    * - Buffer bit flips
      - The tests flip data bits only, because they find a word in its row by
        content, and the check bits cannot be found that way.
@@ -112,6 +101,13 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        ``reset_traffic_stores`` and ``mem_backpressure`` with and without
        ``+w_after_aw``
      - 1,100
+     - All passed
+   * - 19b514d
+     - Seeds 2 to 41 of ``poison_store_fault`` and
+       ``segment_fault_partway``, seeds 2 to 11 of ``store_index_matrix``,
+       and with ``+w_after_aw`` seeds 12 to 16 of ``store_index_matrix``
+       and 42 to 51 of ``segment_fault_partway``
+     - 105
      - All passed
 
 3 Features not built

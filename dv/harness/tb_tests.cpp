@@ -1782,6 +1782,9 @@ const std::map<std::string, TestFunction> &tests() {
       {"compress_full", test_compress_full},
       {"fp_reduction_inf", test_fp_reduction_inf},
       {"reduction_contention", test_reduction_contention},
+      {"store_index_matrix", test_store_index_matrix},
+      {"poison_store_fault", test_poison_store_fault},
+      {"segment_fault_partway", test_segment_fault_partway},
   };
   return registry;
 }
