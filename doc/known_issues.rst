@@ -113,6 +113,11 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        ``+w_after_aw``
      - 1,100
      - All passed
+   * - 27b6203
+     - Seeds 800 to 979 of 43 memory, speculation and FP reduction test
+       configurations
+     - 7,740
+     - All passed
 
 3 Features not built
 ====================
