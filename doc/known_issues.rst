@@ -109,6 +109,11 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        and 42 to 51 of ``segment_fault_partway``
      - 105
      - All passed
+   * - 27b6203
+     - Seeds 800 to 979 of 43 memory, speculation and FP reduction test
+       configurations
+     - 7,740
+     - All passed
 
 3 Features not built
 ====================
@@ -361,6 +366,14 @@ of them fails a test today.
      - The RAS registers specification does not say whether the time-out of
        an ID that owes two writes counts one ``WR_TIMEOUT`` event or two.
        The unit counts one in ``lost_write_chained``, which accepts either.
+   * - Write data ahead of its address
+     - The testbench memory holds back W beats under ``+w_after_aw`` only
+       while no write address has been accepted for them, which seldom
+       happens in the memory tests. In the sweep of seeds 800 to 979 the
+       runs with and without the option ended on the same cycle with the
+       same checks in 174 of 180 seeds of ``mem_segment``, 61 of
+       ``stride_x0``, 52 of ``mem_strided`` and 7 of ``mem_indexed``, and in
+       none of ``mem_backpressure``.
    * - Store bandwidth
      - The requirements set no target for a copy loop or for stores that
        share a 32-byte block, and ``bw_copy`` and ``bw_vse64_shared`` print
