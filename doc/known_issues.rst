@@ -316,11 +316,21 @@ of them fails a test today.
        UNIT=ncv_ialu``, but it has not been proved equivalent to the RTL.
    * - Flip-flop models of the gate-level runs
      - Under Verilator the flip-flop cells are modelled by
-       ``syn/gate/asap7_seq.v`` instead of the flow's models. With the
-       flow's models the ``ncv_perm`` and ``ncv_issue`` netlists failed their
-       unit tests while the ``ncv_ialu`` netlist passed, and the cause was
-       not found, so it is not known whether the failures were in the
-       simulator or in the netlists. Icarus uses the flow's models.
+       ``syn/gate/asap7_seq.v`` instead of the flow's models, because
+       Verilator 5.052 simulates the flow's models with a race. It runs each
+       edge row of a flip-flop table as a process of its own that sets the
+       cell output at once, so a flip-flop evaluated after the flip-flop
+       that drives it takes the new value at the same clock edge.
+       Whether a chain of flip-flops shifts correctly then depends on the
+       order of its instances. ``make gate-seq-order`` runs four-stage
+       chains of both flip-flop cells of the netlists, each listed in both
+       orders. Three of the four chains fail under Verilator with the flow's
+       models, and all four pass with ``asap7_seq.v`` and with the flow's
+       models under Icarus. The earlier failures of the ``ncv_perm`` and
+       ``ncv_issue`` netlists with the flow's models fit this race, but
+       those netlists were not run again with the flow's models to confirm
+       it. ``asap7_seq.v`` is hand-written and is checked against the
+       flow's models only by that target. Icarus uses the flow's models.
    * - Reset check inputs
      - The reset check holds every input idle, so a flip-flop left out of
        reset that becomes known within four idle cycles is not caught.

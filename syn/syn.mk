@@ -114,10 +114,11 @@ GATE_SOURCES ?= $(abspath $(dir $(GATE_NETLIST))../../../../..)/$(UNIT).sources
 GATE_SEEDS   ?= $(or $(GATE_SEEDS_$(UNIT)),1 2)
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 
-# Verilator takes the flip-flops from syn/gate/asap7_seq.v. Under its timing
-# mode the flow's flip-flop tables gave wrong ncv_perm FP reductions and
-# ncv_issue store beats that the same netlists with these models get right.
-# Icarus keeps the flow's models, whose tables carry the unknown states.
+# Verilator takes the flip-flops from syn/gate/asap7_seq.v, because it runs
+# each row of the flow's flip-flop tables as a process of its own that sets
+# the output at once, so a flip-flop can take the value its driver took at
+# the same clock edge (make gate-seq-order). Icarus keeps the flow's models,
+# whose tables carry the unknown states.
 GATE_VCELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(SYN_ROOT)/syn/gate/asap7_seq.v
 GATE_MACROS   = $(addprefix $(SYN_ROOT)/,$(shell cat $(SYN_ROOT)/rtl/ncv_sim_macros.f))
 GATE_PACKAGES = $(addprefix $(SYN_ROOT)/,$(filter %_pkg.sv,$(shell cat $(SYN_ROOT)/rtl/ncv.f)))
@@ -328,6 +329,38 @@ gate-ras: gate
 	@! grep -i "expects .* bit\|padding\|pruning" $(GATE_WORK)/xinit/ras_build.log
 	vvp -n $(GATE_WORK)/xinit/ras.vvp | tee $(GATE_WORK)/xinit/ras.log
 	@grep -q "^PASS" $(GATE_WORK)/xinit/ras.log
+
+# Chains of the two flip-flop cells of the netlists, with each chain listed in
+# both orders. The models each simulator uses for the gate runs must pass. The
+# flow's tables under Verilator are run as well and their verdict is printed,
+# but it does not decide the target, because Verilator 5.052 gets them wrong.
+SEQ_ORDER_WORK = $(GATE_BUILD)/seq_order
+SEQ_ORDER_TB   = $(SYN_ROOT)/syn/gate/seq_order_tb.sv
+SEQ_ORDER_FLOW = $(filter %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
+SEQ_ORDER_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+                   --timescale 1ps/1ps --x-assign unique --x-initial unique --top-module seq_order_tb
+
+.PHONY: gate-seq-order
+
+gate-seq-order:
+	@test -n "$(SEQ_ORDER_FLOW)" || { echo "gate: no ASAP7 flip-flop models below FLOW_HOME" >&2; exit 1; }
+	mkdir -p $(SEQ_ORDER_WORK)
+	verilator $(SEQ_ORDER_VFLAGS) -Mdir $(SEQ_ORDER_WORK)/seq $(SEQ_ORDER_TB) \
+	  $(SYN_ROOT)/syn/gate/asap7_seq.v > $(SEQ_ORDER_WORK)/seq_build.log 2>&1 || \
+	  { tail -20 $(SEQ_ORDER_WORK)/seq_build.log; exit 1; }
+	verilator $(SEQ_ORDER_VFLAGS) -Mdir $(SEQ_ORDER_WORK)/flow $(SEQ_ORDER_TB) \
+	  $(SEQ_ORDER_FLOW) > $(SEQ_ORDER_WORK)/flow_build.log 2>&1 || \
+	  { tail -20 $(SEQ_ORDER_WORK)/flow_build.log; exit 1; }
+	iverilog -g2012 -s seq_order_tb -o $(SEQ_ORDER_WORK)/flow.vvp $(SEQ_ORDER_TB) $(SEQ_ORDER_FLOW) \
+	  > $(SEQ_ORDER_WORK)/icarus_build.log 2>&1 || { tail -20 $(SEQ_ORDER_WORK)/icarus_build.log; exit 1; }
+	$(SEQ_ORDER_WORK)/seq/Vseq_order_tb +verilator+rand+reset+2 | tee $(SEQ_ORDER_WORK)/seq.log
+	$(SEQ_ORDER_WORK)/flow/Vseq_order_tb +verilator+rand+reset+2 | tee $(SEQ_ORDER_WORK)/flow.log
+	vvp -n $(SEQ_ORDER_WORK)/flow.vvp | tee $(SEQ_ORDER_WORK)/icarus.log
+	@echo "gate-seq-order: Verilator with asap7_seq.v $$(grep -oE '^(PASS|FAIL)' $(SEQ_ORDER_WORK)/seq.log)," \
+	  "Verilator with the flow's tables $$(grep -oE '^(PASS|FAIL)' $(SEQ_ORDER_WORK)/flow.log)," \
+	  "Icarus with the flow's tables $$(grep -oE '^(PASS|FAIL)' $(SEQ_ORDER_WORK)/icarus.log)"
+	@grep -q "^PASS seq_order_tb" $(SEQ_ORDER_WORK)/seq.log
+	@grep -q "^PASS seq_order_tb" $(SEQ_ORDER_WORK)/icarus.log
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation of ncv_top
