@@ -8,6 +8,7 @@ Known Issues
 The test runner (``make test``) counts every test in this table as failed but does
 not fail the build for it. A failing test that is not listed here fails the build.
 Each test named below stays in the suite until it passes.
+A row that names a make target is a check outside ``make test``.
 
 The following table lists the failing tests and the reason for each.
 
@@ -21,6 +22,15 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
+   * - ``make gate UNIT=ncv_mem``
+     - The reset check of the ``ncv_mem`` netlist fails, while its unit test
+       passes. From the first clock edge after reset, the ``rows_free``
+       field of ``lsu_rsp_o`` is unknown. The read-out loads its freed row
+       count in every cycle through a select on ``walked``, which comes from
+       the unreset head entry of the load table. Both choices are zero while
+       the table is empty, but the netlist passes the unknown select on
+       (``syn/README.rst`` section 6.5). The top-level reset check
+       (``make gate-top-xinit``) has not been run on this RTL.
 
 2 Features not yet verified
 ===========================
@@ -153,17 +163,21 @@ instruction of the V extension that the interface calls legal executes.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
-       state (``syn/README.rst`` section 6.5). Both pass on the netlist of
-       every unit with a testbench, on the RTL of commit 162ae32, and the
-       reset check passes on ``ncv_vrf``, which has no testbench.
-       ``make gate-top-sim`` passes ``kernel_unit_stride_add`` on the linked
-       netlist of the same RTL, and ``make gate-top-xinit`` passes on the
-       linked netlist of the RTL of commit ad15fe5, which differs from the
-       present RTL only in the read-out row release of ``ncv_mem``. The
-       netlists of the present RTL, which takes its sizes from ``Cfg``,
-       splits a burst with a poisoned mask word and releases walked rows as
-       they are passed, have not been simulated in operation. The reset check drives
-       every input idle, and no run has used cell or wire delays.
+       state (``syn/README.rst`` section 6.5). On the netlists of the
+       present RTL (commit cdbc252) the unit testbench passes on every unit
+       that has one, and the reset check passes on every unit except
+       ``ncv_mem``. ``ncv_vrf`` has no testbench and is given the reset
+       check only. The ``ncv_mem`` reset check fails because the free row
+       count in ``lsu_rsp_o`` turns unknown at the first clock edge after
+       reset (section 1). ``make gate-top-sim`` passes
+       ``kernel_unit_stride_add`` on the linked netlist of the same RTL, and
+       so do the other eight ``kernel_*`` tests run by hand on its model.
+       ``make gate-top-xinit`` has
+       not been run on that netlist, because it needs about 15 GB, and
+       passed on the linked netlist of commit ad15fe5, which differs from
+       the present RTL only in the release of read-out rows in ``ncv_mem``.
+       The reset check drives every input idle, and no run has used cell or
+       wire delays.
 
 4 Targets
 =========
@@ -340,8 +354,9 @@ of them fails a test today.
        adds about 10 % cells because nothing is shared across their
        boundaries. A Yosys equivalence check of the coarse netlist against
        the flat one proved 55,842 of 64,613 points and was stopped
-       undecided on the rest, and the FP unit netlist has not been
-       simulated.
+       undecided on the rest. The FP unit netlist passes the unit test and
+       the reset check of ``make gate UNIT=ncv_fpu`` (``syn/README.rst``
+       section 6.5), which is not a proof of equivalence.
    * - Issue-queue area
      - The issue unit holds 33,499 flops after synthesis, most of them queue
        payloads of 467 bits (integer and multiply/FP) and 428 bits (permute

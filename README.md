@@ -111,8 +111,10 @@ and branch coverage of the top-level suite, and `make synth` and `make pnr`
 run the implementation flow (`make synth-hier` synthesizes the units one at
 a time and times the linked netlist, and `make gate UNIT=<unit>` runs a
 unit testbench and a reset check from unknown state on a unit netlist).
-These do not run in CI. The reset check passes on every unit netlist and the
-unit testbench on every unit netlist that has one (all but `ncv_vrf`).
-`make gate-top-sim` and `make gate-top-xinit` pass a top-level test and the
-reset check from unknown state on the linked netlist (`syn/README.rst`
-section 6.5, which gives the RTL commit of each netlist).
+These do not run in CI. On the netlists of the present RTL the unit
+testbench passes on every unit netlist that has one (all but `ncv_vrf`), and
+the reset check passes on every unit netlist but `ncv_mem`, whose free row
+count is unknown after reset. `make gate-top-sim` passes a top-level test on
+the linked netlist, and `make gate-top-xinit` passed the reset check on the
+linked netlist of an earlier RTL (`syn/README.rst` section 6.5, which gives
+the RTL commit of each netlist).
