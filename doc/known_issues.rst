@@ -336,9 +336,10 @@ of them fails a test today.
        cell output at once, so a flip-flop evaluated after the flip-flop
        that drives it takes the new value at the same clock edge.
        Whether a chain of flip-flops shifts correctly then depends on the
-       order of its instances. ``make gate-seq-order`` runs four-stage
-       chains of both flip-flop cells of the netlists, each listed in both
-       orders. Three of the four chains fail under Verilator with the flow's
+       order in which Verilator evaluates them, which in short chains
+       changed with the order of the instances. ``make gate-seq-order``
+       runs four-stage chains of both flip-flop cells of the netlists, each
+       listed in both orders. Three of the four chains fail under Verilator with the flow's
        models, and all four pass with ``asap7_seq.v`` and with the flow's
        models under Icarus. The earlier failures of the ``ncv_perm`` and
        ``ncv_issue`` netlists with the flow's models fit this race, but
