@@ -8,6 +8,7 @@ Known Issues
 The test runner (``make test``) counts every test in this table as failed but does
 not fail the build for it. A failing test that is not listed here fails the build.
 Each test named below stays in the suite until it passes.
+A row that names a make target is a check outside ``make test``.
 
 The following table lists the failing tests and the reason for each.
 
@@ -21,6 +22,15 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
+   * - ``make gate UNIT=ncv_mem``
+     - The reset check of the ``ncv_mem`` netlist fails, while its unit test
+       passes. From the first clock edge after reset, the ``rows_free``
+       field of ``lsu_rsp_o`` is unknown. The read-out loads its freed row
+       count in every cycle through a select on ``walked``, which comes from
+       the unreset head entry of the load table. Both choices are zero while
+       the table is empty, but the netlist passes the unknown select on
+       (``syn/README.rst`` section 6.5). The top-level reset check
+       (``make gate-top-xinit``) has not been run on this RTL.
 
 2 Features not yet verified
 ===========================
@@ -161,17 +171,21 @@ instruction of the V extension that the interface calls legal executes.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
-       state (``syn/README.rst`` section 6.5). Both pass on the netlist of
-       every unit with a testbench, on the RTL of commit 162ae32, and the
-       reset check passes on ``ncv_vrf``, which has no testbench.
-       ``make gate-top-sim`` passes ``kernel_unit_stride_add`` on the linked
-       netlist of the same RTL, and ``make gate-top-xinit`` passes on the
-       linked netlist of the RTL of commit ad15fe5, which differs from the
-       present RTL only in the read-out row release of ``ncv_mem``. The
-       netlists of the present RTL, which takes its sizes from ``Cfg``,
-       splits a burst with a poisoned mask word and releases walked rows as
-       they are passed, have not been simulated in operation. The reset check drives
-       every input idle, and no run has used cell or wire delays.
+       state (``syn/README.rst`` section 6.5). On the netlists of the
+       present RTL (commit cdbc252) the unit testbench passes on every unit
+       that has one, and the reset check passes on every unit except
+       ``ncv_mem``. ``ncv_vrf`` has no testbench and is given the reset
+       check only. The ``ncv_mem`` reset check fails because the free row
+       count in ``lsu_rsp_o`` turns unknown at the first clock edge after
+       reset (section 1). ``make gate-top-sim`` passes
+       ``kernel_unit_stride_add`` on the linked netlist of the same RTL, and
+       so do the other eight ``kernel_*`` tests run by hand on its model.
+       ``make gate-top-xinit`` has
+       not been run on that netlist, because it needs about 15 GB, and
+       passed on the linked netlist of commit ad15fe5, which differs from
+       the present RTL only in the release of read-out rows in ``ncv_mem``.
+       The reset check drives every input idle, and no run has used cell or
+       wire delays.
 
 4 Targets
 =========
@@ -330,11 +344,22 @@ of them fails a test today.
        UNIT=ncv_ialu``, but it has not been proved equivalent to the RTL.
    * - Flip-flop models of the gate-level runs
      - Under Verilator the flip-flop cells are modelled by
-       ``syn/gate/asap7_seq.v`` instead of the flow's models. With the
-       flow's models the ``ncv_perm`` and ``ncv_issue`` netlists failed their
-       unit tests while the ``ncv_ialu`` netlist passed, and the cause was
-       not found, so it is not known whether the failures were in the
-       simulator or in the netlists. Icarus uses the flow's models.
+       ``syn/gate/asap7_seq.v`` instead of the flow's models, because
+       Verilator 5.052 simulates the flow's models with a race. It runs each
+       edge row of a flip-flop table as a process of its own that sets the
+       cell output at once, so a flip-flop evaluated after the flip-flop
+       that drives it takes the new value at the same clock edge.
+       Whether a chain of flip-flops shifts correctly then depends on the
+       order in which Verilator evaluates them, which in short chains
+       changed with the order of the instances. ``make gate-seq-order``
+       runs four-stage chains of both flip-flop cells of the netlists, each
+       listed in both orders. Three of the four chains fail under Verilator with the flow's
+       models, and all four pass with ``asap7_seq.v`` and with the flow's
+       models under Icarus. The earlier failures of the ``ncv_perm`` and
+       ``ncv_issue`` netlists with the flow's models fit this race, but
+       those netlists were not run again with the flow's models to confirm
+       it. ``asap7_seq.v`` is hand-written and is checked against the
+       flow's models only by that target. Icarus uses the flow's models.
    * - Reset check inputs
      - The reset check holds every input idle, so a flip-flop left out of
        reset that becomes known within four idle cycles is not caught.
@@ -344,8 +369,9 @@ of them fails a test today.
        adds about 10 % cells because nothing is shared across their
        boundaries. A Yosys equivalence check of the coarse netlist against
        the flat one proved 55,842 of 64,613 points and was stopped
-       undecided on the rest, and the FP unit netlist has not been
-       simulated.
+       undecided on the rest. The FP unit netlist passes the unit test and
+       the reset check of ``make gate UNIT=ncv_fpu`` (``syn/README.rst``
+       section 6.5), which is not a proof of equivalence.
    * - Issue-queue area
      - The issue unit holds 33,499 flops after synthesis, most of them queue
        payloads of 467 bits (integer and multiply/FP) and 428 bits (permute
