@@ -88,7 +88,8 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ncv_vrf has 5,587 port bits, which crowd the die edge at 40 %. At 25 %
 # global routing still overflowed on 195 edges next to the pins, with the
 # platform holding back a quarter of every layer's tracks, so the unit holds
-# back a tenth instead and gets more congestion iterations.
+# back a tenth instead and gets more congestion iterations. Global routing
+# then passes, but detailed routing has not finished (syn/README.rst).
 ifeq ($(UNIT),ncv_vrf)
 export CORE_UTILIZATION         ?= 25
 export FASTROUTE_TCL             =
