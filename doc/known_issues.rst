@@ -257,15 +257,16 @@ rows of ``make test`` on commit 0cbe9ad.
        section 4.2).
    * - Coverage
      - 99.2 % lines, 99.1 % branches
-     - Meets 90 % of each (``make coverage`` on commit a847d3f, top-level
-       suite only, failing tests not merged). 153 of the 154 simulator
+     - Meets 90 % of each (``make coverage`` on commit 3f6b86b, top-level
+       suite only, failing tests not merged). 156 of the 157 simulator
        tests passed and were merged (``reads_outstanding`` is the one not
        merged), and every cover point of the verification plan was hit.
        Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
-       reason. The test run with ``JOBS=2 COV_JOBS=2`` took 418 s on a
+       reason. The run with ``JOBS=3 COV_JOBS=3`` took 7.6 minutes on a
        shared machine. ``ncv_perm`` has no uncovered line or branch. Eight
-       of its branches, which four lanes never take, are excluded with
-       their reasons. ``compress_full``, ``fp_reduction_inf`` and
+       of its branches, which four lanes never take, and the zero arm of
+       its crossbar, which both instances tie off, are excluded with their
+       reasons. ``compress_full``, ``fp_reduction_inf`` and
        ``reduction_contention`` reach a compress that fills its group, a
        sum of opposite infinities and a reduction write-back that waits for
        its old destination. ``reduction_contention`` depends on VRF bank
