@@ -86,6 +86,7 @@ struct Harness::WriteTxn {
   unsigned len         = 0;
   unsigned received    = 0;
   uint64_t aw_cycle    = 0;
+  uint64_t w_open      = 0;  // first cycle W beats are taken under +w_hold
   uint64_t b_cycle     = 0;
   unsigned error       = 0;  // BRESP
   bool     lost        = false;
@@ -110,6 +111,7 @@ Harness::Harness(int argc, char **argv, uint64_t seed)
     else if (std::strncmp(argv[k], "+commit_same=", 13) == 0) commit_same_override = std::atof(argv[k] + 13);
     else if (std::strncmp(argv[k], "+apb_delay=", 11) == 0) apb_delay = unsigned(std::atoi(argv[k] + 11));
     else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
+    else if (std::strncmp(argv[k], "+w_hold=", 8) == 0) axi.w_hold = unsigned(std::atoi(argv[k] + 8));
   top_.reset(new Vncv_tb(context_.get()));
   // A strided store through x0 whose segment lies inside one 32-byte block
   // writes all its elements as one beat, so each byte is expected once, with
@@ -1039,6 +1041,18 @@ void Harness::axi_drive() {
     for (auto &txn : writes_) open_beats += txn->len + 1 - std::min(txn->received, txn->len + 1);
     if (open_beats <= w_beats_.size()) w_ready_ = false;
   }
+
+  // Strict address before data
+  if (axi.w_hold) {
+    const WriteTxn *next = nullptr;
+    for (auto &txn : writes_)
+      if (txn->received <= txn->len) {
+        next = txn.get();
+        break;
+      }
+    if (!next || cycle_ < next->w_open) w_ready_ = false;
+    if (cycle_ < aw_hold_until_) aw_ready_ = false;
+  }
   ar_ready_  = !in_reset_ && (fixed || rng.chance(axi.ar_ready));
   top_->aw_ready_i = aw_ready_;
   top_->w_ready_i  = w_ready_;
@@ -1196,6 +1210,10 @@ void Harness::axi_update() {
     txn->addr     = top_->aw_addr_o;
     txn->len      = top_->aw_len_o;
     txn->aw_cycle = cycle_;
+    if (axi.w_hold) {
+      txn->w_open    = cycle_ + 1 + rng.range(0, *axi.w_hold);
+      aw_hold_until_ = cycle_ + 1 + rng.range(0, *axi.w_hold);
+    }
     if (verbose)
       std::printf("%8llu AW id %u addr %llx len %u\n", (unsigned long long)cycle_, txn->id,
                   (unsigned long long)txn->addr, txn->len);

@@ -39,6 +39,10 @@ struct AxiConfig {
   unsigned fixed_latency = 40;
   uint64_t lost_release  = 0;      // cycles until a lost read answers late, 0 never
   bool     w_after_aw    = false;  // take W beats only for an accepted AW (+w_after_aw)
+
+  // Set by +w_hold=N. Each burst takes W beats only from 1 to N + 1 cycles
+  // after its own AW handshake, and AW stays low 0 to N cycles after each one.
+  std::optional<unsigned> w_hold;
 };
 
 struct MmuConfig {
@@ -345,6 +349,7 @@ class Harness {
   bool     aw_ready_ = false;
   bool     w_ready_  = false;
   bool     ar_ready_ = false;
+  uint64_t aw_hold_until_ = 0;
 
   // Expected byte writes of committed stores, oldest first, per address
   struct PendingByte {
