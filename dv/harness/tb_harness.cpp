@@ -1043,6 +1043,8 @@ void Harness::axi_drive() {
   }
 
   // Strict address before data
+  w_held_  = false;
+  aw_held_ = false;
   if (axi.w_hold) {
     const WriteTxn *next = nullptr;
     for (auto &txn : writes_)
@@ -1050,8 +1052,10 @@ void Harness::axi_drive() {
         next = txn.get();
         break;
       }
-    if (!next || cycle_ < next->w_open) w_ready_ = false;
-    if (cycle_ < aw_hold_until_) aw_ready_ = false;
+    w_held_  = w_ready_ && (!next || cycle_ < next->w_open);
+    aw_held_ = aw_ready_ && cycle_ < aw_hold_until_;
+    if (w_held_) w_ready_ = false;
+    if (aw_held_) aw_ready_ = false;
   }
   ar_ready_  = !in_reset_ && (fixed || rng.chance(axi.ar_ready));
   top_->aw_ready_i = aw_ready_;
@@ -1203,6 +1207,8 @@ void Harness::axi_update() {
   }
 
   // Write address and data
+  if (top_->w_valid_o && w_held_) w_held_cycles++;
+  if (top_->aw_valid_o && aw_held_) aw_held_cycles++;
   if (top_->aw_valid_o && aw_ready_) {
     aw_count++;
     auto txn      = std::make_unique<WriteTxn>();

@@ -219,6 +219,10 @@ class Harness {
   uint64_t r_beats         = 0;
   uint64_t w_beats         = 0;
 
+  // Cycles in which +w_hold alone kept a valid W beat or AW waiting
+  uint64_t w_held_cycles   = 0;
+  uint64_t aw_held_cycles  = 0;
+
   // Prints every dispatch, completion, commit and kill (+verbose)
   bool verbose = false;
 
@@ -350,6 +354,8 @@ class Harness {
   bool     w_ready_  = false;
   bool     ar_ready_ = false;
   uint64_t aw_hold_until_ = 0;
+  bool     w_held_  = false;
+  bool     aw_held_ = false;
 
   // Expected byte writes of committed stores, oldest first, per address
   struct PendingByte {

@@ -45,6 +45,9 @@ int main(int argc, char **argv) {
 
   tb::Harness harness(argc, argv, seed);
   bool        passed = it->second(harness);
+  if (harness.axi.w_hold)
+    std::printf("w_hold %u: W held %llu cycles, AW held %llu cycles\n", *harness.axi.w_hold,
+                (unsigned long long)harness.w_held_cycles, (unsigned long long)harness.aw_held_cycles);
   std::printf("%s %s seed %llu: %llu cycles, %llu checks, %llu errors\n", passed ? "PASS" : "FAIL",
               name.c_str(), (unsigned long long)seed, (unsigned long long)harness.cycle(),
               (unsigned long long)harness.checker.checks, (unsigned long long)harness.checker.failures);
