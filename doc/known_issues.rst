@@ -114,6 +114,13 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        configurations
      - 7,740
      - All passed
+   * - 7aa7ff9
+     - Seeds 900 to 959 of ``mem_strided``, ``mem_segment``,
+       ``mem_indexed``, ``mem_backpressure``, ``stride_x0``,
+       ``strided_store_long``, ``store_load_order``, ``lost_write`` and
+       ``lost_write_chained``, each with ``+w_hold=8`` and without
+     - 1,080
+     - All passed
 
 3 Features not built
 ====================
@@ -373,7 +380,13 @@ of them fails a test today.
        runs with and without the option ended on the same cycle with the
        same checks in 174 of 180 seeds of ``mem_segment``, 61 of
        ``stride_x0``, 52 of ``mem_strided`` and 7 of ``mem_indexed``, and in
-       none of ``mem_backpressure``.
+       none of ``mem_backpressure``. ``+w_hold=N`` makes every burst wait
+       for its own AW and delays AW in turn (``doc/verification_plan.rst``
+       section 1). In the sweep of seeds 900 to 959 on 7aa7ff9 every one of
+       the 540 runs with ``+w_hold=8`` ended on another cycle than the run
+       without it (``doc/verification_plan.rst`` section 1). W beats taken
+       before their AW are still covered only by the default mode, and the
+       unit seldom offers them.
    * - Store bandwidth
      - The requirements set no target for a copy loop or for stores that
        share a 32-byte block, and ``bw_copy`` and ``bw_vse64_shared`` print

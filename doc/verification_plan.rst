@@ -39,8 +39,13 @@ The harness contains the following models.
        responses reordered across IDs, SLVERR and DECERR blocks, lost read
        responses that answer late, and a withheld B response that holds
        every later response on its ID until the test releases it. A fixed
-       mode gives 40 cycles and no backpressure for the targets.
-       ``+w_after_aw`` accepts W beats only after their AW.
+       mode gives 40 cycles and no backpressure for the targets. By
+       default W beats are taken before, with or after their AW.
+       ``+w_after_aw`` holds back a W beat while no accepted AW waits for
+       it. ``+w_hold=N`` takes the beats of each burst only from 1 to N + 1
+       cycles after the handshake of its own AW and holds AWREADY low for 0
+       to N cycles after every AW handshake, so W waits behind its AW and AW
+       waits while W is offered. Both delays are drawn from the test seed.
    * - MMU
      - Page table with 4 KiB, 2 MiB and 1 GiB pages, random latency, page
        faults, access faults, permission faults and random TLB flushes.
@@ -52,6 +57,76 @@ The harness contains the following models.
        right after a row is written, watching the write and read ports of
        each macro, and read the issue selection events (``select_valid``,
        ``select_rob_id`` of ``ncv_top``).
+
+A run under ``+w_hold`` prints the cycles in which the hold alone kept an
+offered W beat or AW waiting. In the rows of ``dv/tests/tests.tsv`` that use
+it (``python3 dv/run_tests.py --only w_hold`` on commit e3325d7) W was held
+in 72 (``lost_write_w_hold``) to 12,836 cycles (``strided_store_long_w_hold``)
+and AW in 118 to 13,086 cycles. ``mem_strided_w_hold_zero_s4`` holds W in
+17 cycles and AW in none, because the unit seldom offers a W beat in the
+cycle of its AW handshake or earlier.
+
+Seeds 900 to 959 of nine tests were run with ``+w_hold=8`` and without it on
+commit 7aa7ff9, with the seed arguments of ``doc/known_issues.rst`` section
+2. Every run passed and every run under the option ended on another cycle.
+Part of each change comes from the delays drawn at every AW, which shift the
+random stream of the rest of the run. The following table gives the change
+in run length.
+
+.. list-table:: Run length under ``+w_hold=8``, seeds 900 to 959
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Test
+     - Runs on another cycle
+     - Mean change
+     - Smallest change
+     - Largest change
+   * - ``mem_strided``
+     - 60 of 60
+     - +21.3 %
+     - +5.5 %
+     - +44.9 %
+   * - ``mem_segment``
+     - 60 of 60
+     - +7.1 %
+     - +0.7 %
+     - +22.0 %
+   * - ``mem_indexed``
+     - 60 of 60
+     - +36.5 %
+     - +19.5 %
+     - +55.8 %
+   * - ``mem_backpressure``
+     - 60 of 60
+     - +2.0 %
+     - -5.4 %
+     - +10.0 %
+   * - ``stride_x0``
+     - 60 of 60
+     - +2.1 %
+     - +0.6 %
+     - +5.9 %
+   * - ``strided_store_long``
+     - 60 of 60
+     - +33.2 %
+     - +31.3 %
+     - +35.0 %
+   * - ``store_load_order``
+     - 60 of 60
+     - +7.9 %
+     - +4.5 %
+     - +10.0 %
+   * - ``lost_write``
+     - 60 of 60
+     - +7.6 %
+     - -1.2 %
+     - +15.2 %
+   * - ``lost_write_chained``
+     - 60 of 60
+     - +6.7 %
+     - -0.2 %
+     - +16.3 %
 
 The host applies the operations of one cycle in the order of sections 5.3
 and 12 of the interface specification. The completion is taken first, then
@@ -534,6 +609,15 @@ checks. Rows that differ only in the seed share a line.
        a ``vle8.v`` at its base, every destination compared. At strides of
        128 bytes or more each store must send exactly 512 writes, because a
        burst never crosses 128 bytes and each element is accessed once.
+   * - ``mem_strided_w_hold_s3``, ``mem_indexed_w_hold_s3``,
+       ``mem_segment_w_hold_s3``, ``mem_backpressure_w_hold_s3``,
+       ``stride_x0_w_hold_s3``, ``strided_store_long_w_hold``,
+       ``store_load_order_w_hold``, ``lost_write_w_hold``,
+       ``lost_write_chained_w_hold``, ``mem_strided_w_hold_zero_s4``,
+       ``mem_backpressure_w_hold_long_s4``
+     - The test of the same name with ``+w_hold=8``, except
+       ``mem_strided_w_hold_zero_s4`` with ``+w_hold=0`` and
+       ``mem_backpressure_w_hold_long_s4`` with ``+w_hold=32``
    * - ``bw_copy``, ``bw_vse64_shared``
      - Reported figures of section 5, with results compared with the model
    * - ``compress_full``
