@@ -39,6 +39,10 @@ struct AxiConfig {
   unsigned fixed_latency = 40;
   uint64_t lost_release  = 0;      // cycles until a lost read answers late, 0 never
   bool     w_after_aw    = false;  // take W beats only for an accepted AW (+w_after_aw)
+
+  // Set by +w_hold=N. Each burst takes W beats only from 1 to N + 1 cycles
+  // after its own AW handshake, and AW stays low 0 to N cycles after each one.
+  std::optional<unsigned> w_hold;
 };
 
 struct MmuConfig {
@@ -215,6 +219,10 @@ class Harness {
   uint64_t r_beats         = 0;
   uint64_t w_beats         = 0;
 
+  // Cycles in which +w_hold alone kept a valid W beat or AW waiting
+  uint64_t w_held_cycles   = 0;
+  uint64_t aw_held_cycles  = 0;
+
   // Prints every dispatch, completion, commit and kill (+verbose)
   bool verbose = false;
 
@@ -345,6 +353,9 @@ class Harness {
   bool     aw_ready_ = false;
   bool     w_ready_  = false;
   bool     ar_ready_ = false;
+  uint64_t aw_hold_until_ = 0;
+  bool     w_held_  = false;
+  bool     aw_held_ = false;
 
   // Expected byte writes of committed stores, oldest first, per address
   struct PendingByte {
