@@ -158,23 +158,29 @@ instruction of the V extension that the interface calls legal executes.
        laid out as one block.
    * - Full-design layout
      - ``ncv_ras``, ``ncv_dispatch`` and ``ncv_rename`` at full size and
-       ``ncv_rob`` at 16 entries are laid out and pass
-       ``make pnr UNIT=<unit>`` (``syn/README.rst`` section 6.3). The
+       ``ncv_rob`` and ``ncv_agu`` at reduced sizes are laid out and pass
+       ``make pnr UNIT=<unit>`` (``syn/README.rst`` sections 5 and 6.3).
+       ``ncv_ialu`` and ``ncv_fpu`` are laid out as the modules of one
+       lane, and the modules that pass are listed in section 6.3. The
        other units are not laid out.
 
-       * ``ncv_vrf`` fails global routing, with 1,071 overflowing edges at
-         40 % core utilization and 195 at 25 %, because its 5,587 port bits
-         crowd the die edges.
-       * ``ncv_agu`` at four TLB entries and one miss slot (39,721 cells)
-         has not been run.
+       * ``ncv_vrf`` has failed three attempts. With the platform's track
+         adjustment global routing overflows next to its 5,587 port bits
+         (1,071 edges at 40 % core utilization, 195 at 25 %). With a tenth
+         of each layer held back global routing passes, but detailed
+         routing left 51,405 violations after its first pass and was
+         stopped by the operating system at 22.9 GB.
        * ``ncv_issue``, ``ncv_perm`` and ``ncv_mem`` take their sizes from
          ``Cfg``, but their smallest sound configurations still hold
          103,401 cells (issue), 89,280 cells (permutation, one lane) and
          243,823 cells (memory engines, whose byte placement does not
-         depend on the configuration). ``ncv_ialu`` and ``ncv_fpu`` at
-         one lane hold 82,730 and 81,054 cells. Layouts of 60,000 cells
-         take about 18 GB of the flow, so none of these five has been run
-         on the 24 GB machine (``syn/README.rst`` section 5).
+         depend on the configuration), and they have no lane module to
+         stand in for them. Layouts of 60,000 cells take about 18 GB of
+         the flow, so none of the three has been run on the 24 GB machine.
+       * The one-lane ``ncv_ialu`` and ``ncv_fpu`` (82,730 and 81,054
+         cells) are not laid out whole, so their pipe control, operand
+         decode, result merge and write-back, about 39,000 and 20,000
+         cells, have no layout.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
