@@ -311,9 +311,11 @@ of them fails a test today.
    * - Integer unit netlist
      - ``ncv_ialu`` is synthesized with the front end's instance caching
        (``SLANG_ARGS_ncv_ialu`` in ``syn/syn.mk``), which the front end marks
-       experimental. Its netlist passes the unit test (plain, flush and
-       poison runs, seeds 1 and 2) and the reset check of ``make gate
-       UNIT=ncv_ialu``, but it has not been proved equivalent to the RTL.
+       experimental. ``make equiv UNIT=ncv_ialu`` proves its netlist of the
+       RTL of commit cdbc252 equal to the RTL elaborated without caching
+       (``syn/README.rst`` section 6.5.1). The RTL side of that check runs
+       through the same Yosys coarse synthesis as the flow, so a fault of
+       those passes is not covered.
    * - Flip-flop models of the gate-level runs
      - Under Verilator the flip-flop cells are modelled by
        ``syn/gate/asap7_seq.v`` instead of the flow's models. With the
@@ -328,10 +330,11 @@ of them fails a test today.
      - The lane FMA, compare, convert and divide modules of ``ncv_fpu`` are
        kept whole through synthesis (``syn/README.rst`` section 2), which
        adds about 10 % cells because nothing is shared across their
-       boundaries. A Yosys equivalence check of the coarse netlist against
-       the flat one proved 55,842 of 64,613 points and was stopped
-       undecided on the rest, and the FP unit netlist has not been
-       simulated.
+       boundaries. The netlist of the RTL of commit cdbc252 is not proved
+       equal to the RTL. The steps of ``make equiv UNIT=ncv_fpu`` paired
+       every flip-flop, but ABC's ``&cec`` was stopped undecided after
+       FPU_CEC_TIME minutes (``syn/README.rst`` section 6.5.1). The FP unit
+       netlist has not been simulated.
    * - Issue-queue area
      - The issue unit holds 33,499 flops after synthesis, most of them queue
        payloads of 467 bits (integer and multiply/FP) and 428 bits (permute

@@ -432,6 +432,44 @@ gate-top-rtl:
 	  GATE_TOP_DESIGN="$(addprefix $(SYN_ROOT)/,$(shell cat $(SYN_ROOT)/rtl/ncv.f))"
 
 # ----------------------------------------------------------------------------
+# Equivalence of a unit netlist with the RTL
+# ----------------------------------------------------------------------------
+
+EQUIV_WORK   = $(SYN_BUILD)/equiv/$(UNIT)
+EQUIV_YOSYS  = NCV_ROOT=$(SYN_ROOT) NCV_EQUIV_UNIT=$(UNIT) yosys -m slang -q
+EQUIV_AIGER  = read_rtlil $(1).cut.il; aigmap; opt_clean -purge; write_aiger -symbols -map $(1).map $(1).aig
+EQUIV_ABC    = miter $(EQUIV_WORK)/rtl.aig $(EQUIV_WORK)/gate.aig; strash; lcorr; comb; cone -O 0; \
+               strash; &get -n; &cec -m -v
+
+.PHONY: equiv
+
+# Flip-flops paired by name become cut points, so the check between them is
+# combinational. ABC first merges the flip-flops left unpaired that it proves
+# equal to others or constant from the reset state, then treats the rest as
+# free inputs, and &cec proves the miter output zero. A flip-flop left free
+# can only make the check fail, never pass. When lcorr leaves no flip-flop,
+# comb prints an error and ABC goes on with the next command.
+equiv: gate-netlist
+	mkdir -p $(EQUIV_WORK)
+	NCV_EQUIV_SIDE=rtl NCV_EQUIV_OUT=$(EQUIV_WORK)/rtl $(EQUIV_YOSYS) \
+	  -l $(EQUIV_WORK)/rtl.log -c $(SYN_ROOT)/syn/equiv.tcl
+	NCV_EQUIV_SIDE=gate NCV_EQUIV_OUT=$(EQUIV_WORK)/gate NCV_EQUIV_NETLIST=$(GATE_NETLIST) \
+	  $(EQUIV_YOSYS) -l $(EQUIV_WORK)/gate.log -c $(SYN_ROOT)/syn/equiv.tcl
+	python3 $(SYN_ROOT)/syn/equiv_cut.py --rtl $(EQUIV_WORK)/rtl.il --gate $(EQUIV_WORK)/gate.il \
+	  --rtl-names $(EQUIV_WORK)/rtl.names.il --gate-names $(EQUIV_WORK)/gate.names.il \
+	  --out-rtl $(EQUIV_WORK)/rtl.cut.il --out-gate $(EQUIV_WORK)/gate.cut.il \
+	  --report $(EQUIV_WORK)/cut.txt
+	yosys -q -l $(EQUIV_WORK)/rtl.aiger.log -p "$(call EQUIV_AIGER,$(EQUIV_WORK)/rtl)" > /dev/null
+	yosys -q -l $(EQUIV_WORK)/gate.aiger.log -p "$(call EQUIV_AIGER,$(EQUIV_WORK)/gate)" > /dev/null
+	@grep -E "^(input|output) " $(EQUIV_WORK)/rtl.map > $(EQUIV_WORK)/rtl.ports
+	@grep -E "^(input|output) " $(EQUIV_WORK)/gate.map | diff -q $(EQUIV_WORK)/rtl.ports - > /dev/null || \
+	  { echo "equiv: the ports of the two sides differ" >&2; exit 1; }
+	yosys-abc -c "$(EQUIV_ABC)" | tee $(EQUIV_WORK)/abc.log
+	@grep -q "^Networks are equivalent" $(EQUIV_WORK)/abc.log || \
+	  { echo "equiv: $(UNIT) netlist not proved equal to the RTL" >&2; exit 1; }
+	@echo "equiv: $(UNIT) netlist equal to the RTL"
+
+# ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
 
