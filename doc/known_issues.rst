@@ -330,11 +330,11 @@ of them fails a test today.
      - The lane FMA, compare, convert and divide modules of ``ncv_fpu`` are
        kept whole through synthesis (``syn/README.rst`` section 2), which
        adds about 10 % cells because nothing is shared across their
-       boundaries. The netlist of the RTL of commit cdbc252 is not proved
-       equal to the RTL. The steps of ``make equiv UNIT=ncv_fpu`` paired
-       every flip-flop, but ABC's ``&cec`` was stopped undecided after
-       FPU_CEC_TIME minutes (``syn/README.rst`` section 6.5.1). The FP unit
-       netlist has not been simulated.
+       boundaries. The steps of ``make equiv UNIT=ncv_fpu`` prove its
+       netlist of the RTL of commit cdbc252 equal to the RTL taken through
+       the same Yosys coarse synthesis (``syn/README.rst`` section 6.5.1),
+       so a fault of those passes is not covered. The check takes about an
+       hour, and the FP unit netlist has not been simulated.
    * - Issue-queue area
      - The issue unit holds 33,499 flops after synthesis, most of them queue
        payloads of 467 bits (integer and multiply/FP) and 428 bits (permute

@@ -40,8 +40,8 @@ proc read_rtl {unit root} {
 # ----------------------------------------------------------------------------
 
 # Cell functions come from the liberty files of the synthesis corner. A
-# flip-flop cell becomes a module holding one Yosys flip-flop, which is
-# renamed after the cell instance once the netlist is flat.
+# flip-flop cell becomes a module holding one Yosys flip-flop, whose name
+# after flattening starts with the name of the cell instance.
 proc read_gate {unit netlist} {
   set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
   foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*]] {
