@@ -353,9 +353,11 @@ of them fails a test today.
    * - Integer unit netlist
      - ``ncv_ialu`` is synthesized with the front end's instance caching
        (``SLANG_ARGS_ncv_ialu`` in ``syn/syn.mk``), which the front end marks
-       experimental. Its netlist passes the unit test (plain, flush and
-       poison runs, seeds 1 and 2) and the reset check of ``make gate
-       UNIT=ncv_ialu``, but it has not been proved equivalent to the RTL.
+       experimental. ``make equiv UNIT=ncv_ialu`` proves its netlist of the
+       RTL of commit cdbc252 equal to the RTL elaborated without caching
+       (``syn/README.rst`` section 6.5.1). The RTL side of that check runs
+       through the same Yosys coarse synthesis as the flow, so a fault of
+       those passes is not covered.
    * - Flip-flop models of the gate-level runs
      - Under Verilator the flip-flop cells are modelled by
        ``syn/gate/asap7_seq.v`` instead of the flow's models, because
@@ -381,11 +383,13 @@ of them fails a test today.
      - The lane FMA, compare, convert and divide modules of ``ncv_fpu`` are
        kept whole through synthesis (``syn/README.rst`` section 2), which
        adds about 10 % cells because nothing is shared across their
-       boundaries. A Yosys equivalence check of the coarse netlist against
-       the flat one proved 55,842 of 64,613 points and was stopped
-       undecided on the rest. The FP unit netlist passes the unit test and
-       the reset check of ``make gate UNIT=ncv_fpu`` (``syn/README.rst``
-       section 6.5), which is not a proof of equivalence.
+       boundaries. The steps of ``make equiv UNIT=ncv_fpu``, run one by one
+       by hand, prove its netlist of the RTL of commit cdbc252 equal to the
+       RTL taken through the same Yosys coarse synthesis (``syn/README.rst``
+       section 6.5.1), so a fault of those passes is not covered. The check
+       takes about an hour and has not been run as one command. The netlist
+       passes the unit test and the reset check of ``make gate
+       UNIT=ncv_fpu`` (``syn/README.rst`` section 6.5).
    * - Issue-queue area
      - The issue unit holds 33,499 flops after synthesis, most of them queue
        payloads of 467 bits (integer and multiply/FP) and 428 bits (permute
