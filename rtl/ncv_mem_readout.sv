@@ -172,7 +172,6 @@ module ncv_mem_readout
   // Read-out select
   // ==========================================================================
 
-  logic                       head_valid;
   logic                       walked;
   logic        [BeatIdxW-1:0] ro_k_q;
   logic        [BeatIdxW-1:0] ro_ek_q;
@@ -206,7 +205,6 @@ module ncv_mem_readout
   logic        [         6:0] g_passed;
   ld_fault_t                  g_fault;
 
-  assign head_valid    = count != '0;
   assign walked        = info.strided || info.indexed || info.segment;
   assign ro_last       = ro_k_q == BeatIdxW'({info.nregs, 1'b0} - 5'd1);
 
@@ -245,7 +243,7 @@ module ncv_mem_readout
   //
   // A strided beat waits for its assembly, and its last beat for the last
   // request, after which every row of the load is taken
-  assign go_base = head_valid && !flush_hits(
+  assign go_base = count != '0 && !flush_hits(
       flush_i, info.rob_id
   ) && (!info.vd_read || old_ready) && out_room;
   assign beat_ready = walked ? g_ready && (!ro_last || head_last_seen)
@@ -323,15 +321,14 @@ module ncv_mem_readout
   // the rows its walk has passed in every cycle, not only as a beat leaves.
   // A segment walk can need more rows than the ring holds to complete one
   // field beat, and would otherwise wait for rows that only that beat's
-  // departure frees. The head entry of an empty table is left from an
-  // earlier load and is not reset, so walked is taken only with a head.
+  // departure frees.
   logic [6:0] freed_d;
 
   always_comb begin
     freed_d = ro_freed_q;
     if (ro_go && ro_last) begin
       freed_d = head_rows;
-    end else if (head_valid && walked) begin
+    end else if (walked) begin
       freed_d = g_passed;
     end else if (ro_go && rel1 > $signed({1'b0, info.row_count})) begin
       freed_d = info.row_count;
@@ -434,7 +431,7 @@ module ncv_mem_readout
   ) u_gather (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .active_i       (head_valid && walked),
+      .active_i       (count != '0 && walked),
       .restart_i      (head_flush || head_pop),
       .indexed_i      (info.indexed),
       .unit_i         (info.unit_segment),
