@@ -29,8 +29,12 @@ The following table lists the failing tests and the reason for each.
        count in every cycle through a select on ``walked``, which comes from
        the unreset head entry of the load table. Both choices are zero while
        the table is empty, but the netlist passes the unknown select on
-       (``syn/README.rst`` section 6.5). The top-level reset check
-       (``make gate-top-xinit``) has not been run on this RTL.
+       (``syn/README.rst`` section 6.5). Qualifying ``walked`` with a
+       non-empty table put the table count into the path from the ROB flush
+       to the free row count, which then missed by 101.3 ps at WC in the
+       linked netlist, so the fix is left to a change that keeps that path.
+       The top-level reset check passes, because the free row count is not
+       a control output of the top level.
 
 2 Features not yet verified
 ===========================
@@ -193,10 +197,7 @@ instruction of the V extension that the interface calls legal executes.
        reset (section 1). ``make gate-top-sim`` passes
        ``kernel_unit_stride_add`` on the linked netlist of the same RTL, and
        so do the other eight ``kernel_*`` tests run by hand on its model.
-       ``make gate-top-xinit`` has
-       not been run on that netlist, because it needs about 15 GB, and
-       passed on the linked netlist of commit ad15fe5, which differs from
-       the present RTL only in the release of read-out rows in ``ncv_mem``.
+       ``make gate-top-xinit`` passes on the same linked netlist.
        The reset check drives every input idle, and no run has used cell or
        wire delays.
 

@@ -116,6 +116,5 @@ These do not run in CI. On the netlists of the present RTL the unit
 testbench passes on every unit netlist that has one (all but `ncv_vrf`), and
 the reset check passes on every unit netlist but `ncv_mem`, whose free row
 count is unknown after reset. `make gate-top-sim` passes a top-level test on
-the linked netlist, and `make gate-top-xinit` passed the reset check on the
-linked netlist of an earlier RTL (`syn/README.rst` section 6.5, which gives
-the RTL commit of each netlist).
+the linked netlist, and `make gate-top-xinit` passes the reset check on it
+(`syn/README.rst` section 6.5, which gives the commit of each run).
