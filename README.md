@@ -78,7 +78,7 @@ outstanding were measured by their rows of `make test` on commit 0cbe9ad.
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes | 17 of 17 passed, every one unbounded except two covers (`bash .ci/run` on commit 4ebd21f) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit 4ebd21f (1,800 s at six jobs): row 25 waived as equivalent, proved by `make mutant-equiv` on commit e1d5d87 (Yosys and ABC `dsec`, product configuration, 180 s) | 65, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.2 % lines, 99.1 % branches (commit 3f6b86b, per unit in `doc/verification_plan.rst` section 5) | 90 % | `make coverage` |
-| Layout of every unit at 400 MHz | `ncv_ras`, `ncv_dispatch` and `ncv_rename` at full size and `ncv_rob` at 16 entries routed with 0 DRC and no negative slack (`syn/README.rst` section 6.3). `ncv_vrf` fails global routing, `ncv_agu` has not been run, and the other five units are past what the flow routes on this machine even at their smallest configurations (`doc/known_issues.rst`) | every unit, no negative slack | `make pnr UNIT=<unit>` |
+| Layout of every unit at 400 MHz | Not met. `ncv_ras`, `ncv_dispatch` and `ncv_rename` at full size and `ncv_rob` and `ncv_agu` at reduced sizes routed with 0 DRC and no negative slack, and the lane modules of `ncv_ialu` and `ncv_fpu` listed in `syn/README.rst` section 6.3. `ncv_vrf` has failed three attempts, and `ncv_issue`, `ncv_perm` and `ncv_mem` are past what the flow routes on this machine even at their smallest configurations (`doc/known_issues.rst`) | every unit, no negative slack | `make pnr UNIT=<unit>` |
 
 Spike comes from the PyPI package `spike`, which ships a Spike binary. It is
 run with `--isa=rv64gcv_zvl512b`, because this build has no `--varch` option.
