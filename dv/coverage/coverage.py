@@ -47,6 +47,9 @@ def data_name(args):
         name += "_" + os.path.basename(trace)
     if re.search(r"\+w_after_aw\b", args):
         name += "_waw"
+    hold = plusarg(args, "w_hold")
+    if hold:
+        name += "_wh" + hold
     return name + "_s" + (plusarg(args, "seed") or "1")
 
 

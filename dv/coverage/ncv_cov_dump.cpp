@@ -25,7 +25,7 @@ std::string base_name(const std::string &path) {
 
 }  // namespace
 
-// File name is TEST[_TRACE][_waw]_sSEED.dat, which dv/coverage/coverage.py derives
+// File name is TEST[_TRACE][_waw][_whN]_sSEED.dat, which dv/coverage/coverage.py derives
 // again from the same plusargs of each row of the test table.
 extern "C" void ncv_cov_write() {
   VerilatedContext *context = Verilated::threadContextp();
@@ -38,9 +38,11 @@ extern "C" void ncv_cov_write() {
   std::string name  = plusarg(context, "test");
   std::string trace = plusarg(context, "trace");
   std::string seed  = plusarg(context, "seed");
+  std::string hold  = plusarg(context, "w_hold");
   if (name.empty()) name = "none";
   if (!trace.empty()) name += "_" + base_name(trace);
   if (!std::string(context->commandArgsPlusMatch("w_after_aw")).empty()) name += "_waw";
+  if (!hold.empty()) name += "_wh" + hold;
   name += "_s" + (seed.empty() ? std::string("1") : seed);
 
   std::string path = std::string(folder) + "/" + name + ".dat";
