@@ -271,13 +271,13 @@ rows of ``make test`` on commit 0cbe9ad.
        section 4.2).
    * - Coverage
      - 99.2 % lines, 99.1 % branches
-     - Meets 90 % of each (``make coverage`` on commit 3f6b86b, top-level
-       suite only, failing tests not merged). 156 of the 157 simulator
+     - Meets 90 % of each (``make coverage`` on commit 1a69887, top-level
+       suite only, failing tests not merged). 167 of the 168 simulator
        tests passed and were merged (``reads_outstanding`` is the one not
        merged), and every cover point of the verification plan was hit.
        Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
-       reason. The run with ``JOBS=3 COV_JOBS=3`` took 7.6 minutes on a
-       shared machine. ``ncv_perm`` has no uncovered line or branch. Eight
+       reason. The run with ``JOBS=3 COV_JOBS=3`` took 2.8 minutes on a
+       shared machine, with the simulator already built. ``ncv_perm`` has no uncovered line or branch. Eight
        of its branches, which four lanes never take, and the zero arm of
        its crossbar, which both instances tie off, are excluded with their
        reasons. ``compress_full``, ``fp_reduction_inf`` and

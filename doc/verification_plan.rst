@@ -1070,8 +1070,8 @@ whose RTL is that of f41e2db.
 
 Line and branch coverage of the top-level suite has a target of 90 % of
 each. The following table gives the figures per unit (the files
-``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 3f6b86b, with
-the 156 passing simulator tests merged and ``reads_outstanding`` left out.
+``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 1a69887, with
+the 167 passing simulator tests merged and ``reads_outstanding`` left out.
 The exclusions, and the uncovered points known to be out of reach of the
 top-level tests, are given in ``dv/coverage/README.rst`` section 3.
 
