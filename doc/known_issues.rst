@@ -181,6 +181,10 @@ instruction of the V extension that the interface calls legal executes.
          depend on the configuration), and they have no lane module to
          stand in for them. Layouts of 60,000 cells take about 18 GB of
          the flow, so none of the three has been run on the 24 GB machine.
+       * ``ncv_ialu_alu_lane``, laid out alone, misses setup at WC by
+         195.8 ps on a path from its control input to its result output,
+         because the port budgets take 1,500 ps of the cycle from a path
+         that the unit runs from a register of its ALU pipe.
        * The one-lane ``ncv_ialu`` and ``ncv_fpu`` (82,730 and 81,054
          cells) are not laid out whole, so their pipe control, operand
          decode, result merge and write-back, about 39,000 and 20,000
