@@ -89,14 +89,6 @@ void dump_registers_scalar(Harness &h) {
     }
 }
 
-bool finish(Harness &h) {
-  h.reset(8, true);
-  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
-  h.run_until_done();
-  if (!h.checker.failed()) h.final_checks();
-  return !h.checker.failed();
-}
-
 // ----------------------------------------------------------------------------
 // Random instruction generators
 // ----------------------------------------------------------------------------
@@ -1698,6 +1690,15 @@ bool test_poison_store(Harness &h) {
 }
 
 }  // namespace
+
+// Reset, run the program to its end and make the final checks
+bool finish(Harness &h) {
+  h.reset(8, true);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.run_until_done();
+  if (!h.checker.failed()) h.final_checks();
+  return !h.checker.failed();
+}
 
 // ----------------------------------------------------------------------------
 // Registry

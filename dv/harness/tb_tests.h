@@ -33,6 +33,9 @@ inline ncv::Request make(uint32_t insn, unsigned sew, int lmul, uint64_t vl, boo
   return r;
 }
 
+// Reset, run the program to its end and make the final checks
+bool finish(Harness &h);
+
 // Target tests of tb_perf.cpp
 bool test_fma_chain(Harness &h);
 bool test_gather(Harness &h);

@@ -218,14 +218,6 @@ ncv::Request random_extend(Rng &rng) {
   }
 }
 
-bool finish(Harness &h) {
-  h.reset(8, true);
-  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
-  h.run_until_done();
-  if (!h.checker.failed()) h.final_checks();
-  return !h.checker.failed();
-}
-
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);

@@ -107,14 +107,6 @@ struct DumpArea {
   }
 };
 
-bool finish(Harness &h) {
-  h.reset(8, true);
-  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
-  h.run_until_done();
-  if (!h.checker.failed()) h.final_checks();
-  return !h.checker.failed();
-}
-
 bool finish_forms(Harness &h, const std::vector<std::string> &forms) {
   bool passed = finish(h);
   h.expect_forms_executed(forms);

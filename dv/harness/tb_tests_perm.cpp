@@ -63,14 +63,6 @@ void dump_registers(Harness &h, uint64_t address) {
                               address + reg * 64)});
 }
 
-bool finish(Harness &h) {
-  h.reset(8, true);
-  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
-  h.run_until_done();
-  if (!h.checker.failed()) h.final_checks();
-  return !h.checker.failed();
-}
-
 void put32(std::vector<uint8_t> &bytes, unsigned index, uint32_t value) {
   for (unsigned b = 0; b < 4; b++) bytes[4 * index + b] = uint8_t(value >> (8 * b));
 }
