@@ -58,7 +58,7 @@ gives the same map for software.
      - ``QUARANTINED``
      - RO
      - 0
-     - AXI IDs currently quarantined [6:0]
+     - Number of read and write IDs in quarantine [6:0]
    * - 0x020
      - ``LOG_STATUS``
      - mixed
