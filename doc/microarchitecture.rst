@@ -488,7 +488,9 @@ register, with ``alu_beat_ready_o`` low, until the last pass has left it.
 The multiply pipe raises ``mul_beat_ready_o`` with the last pass, so the
 beat is held at the port for the earlier ones. A divide beat runs the
 divider once per pass. Only the last pass of a beat waits for room in the
-write queue. The reduced unit serves the layout (``syn/README.rst``).
+write queue. A unit of fewer lanes is not laid out. At one lane it is
+still past what the flow routes, so the layout takes the lane modules
+instead (``syn/README.rst``, section 5).
 
 The table below gives the beat intervals of the integer pipes.
 
@@ -513,8 +515,9 @@ The table below gives the beat intervals of the integer pipes.
      - four divider runs
 
 The FP unit takes its lane count from ``Cfg.lanes``, which is four in the
-full design. A unit of one or two lanes is built only for layout
-(syn/README.rst, section 5). Its ports are those of the full unit, and it
+full design. A unit of one or two lanes is not laid out, because the layout
+takes the lane modules instead (``syn/README.rst``, section 5). Its ports
+are those of the full unit, and it
 takes each beat in passes of ``Cfg.lanes`` lane words, lowest lanes first.
 A pipelined beat enters the stages one pass per cycle and is taken, with
 ``beat_ready_o``, together with its last pass. A divide or square-root beat
