@@ -31,8 +31,8 @@ FPU_UNIT_RTL := rtl/ncv_pkg.sv rtl/ncv_fpu_cvt_pkg.sv rtl/ncv_fpu_pkg.sv rtl/ncv
                 rtl/ncv_fpu_divsqrt.sv rtl/ncv_fpu_result.sv rtl/ncv_fpu.sv
 FPU_UNIT_CASES := $(sort $(wildcard dv/tests/cases/fpu_unit_*.txt))
 
-# FPU_LANES sets Cfg.lanes of the unit under test. The reduced unit of the
-# layout (syn/syn.mk) runs the same sequences after the full one.
+# FPU_LANES sets Cfg.lanes of the unit under test. The one-lane unit runs
+# the same sequences after the full one.
 FPU_LANES         ?= 4
 FPU_REDUCED_LANES := 1
 FPU_UNIT_RUN       = $(FPU_BUILD)/unit$(1)/Vtb_fpu

@@ -41,8 +41,7 @@ UNIT_SOURCES := $(RTL)/ncv_pkg.sv $(RTL)/ncv_ialu_pkg.sv $(RTL)/ncv_ialu_addsub.
                 $(RTL)/ncv_ialu_mul_slice.sv $(RTL)/ncv_ialu_div_lane.sv $(RTL)/ncv_ialu_wbq.sv \
                 $(RTL)/ncv_ialu_alu_pipe.sv $(RTL)/ncv_ialu_mul_pipe.sv $(RTL)/ncv_ialu.sv ialu_tb.sv
 
-# The reduced unit folds each beat over REDUCED_LANES lanes, as laid out
-# (PNR_REDUCE_ncv_ialu in syn/syn.mk)
+# The reduced unit folds each beat over REDUCED_LANES lanes
 REDUCED_LANES ?= 1
 
 .PHONY: unit unit-reduced
