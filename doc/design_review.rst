@@ -19,8 +19,7 @@ row named here is killed by the unit test of its table
 ``make model``, which is not part of CI. A named top-level test that still
 fails is listed with its reason in the known issues, so the entry covers the
 finding only once that test passes. None of the tests named here is listed
-there. Where no test reaches the failing case itself, the entry says so, and
-section 5 of the known issues lists the gap as a weakness.
+there. Where no test reaches the failing case itself, the entry says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -41,10 +40,13 @@ section 5 of the known issues lists the gap as a weakness.
        stored in every checkpoint named. Resolve frees a checkpoint, a kill
        frees the killed and every younger checkpoint, and a tag is reused
        only after it was resolved or killed.
-     - ``unit-rename`` (tag kills, resolves and kill-all against a model).
-       Top-level ``random_spec_s1`` and ``random_spec_s2`` (wrong-path
-       instructions and kills) and ``commit_resolve_kill_s1`` and
-       ``commit_resolve_kill_s2``. ``rename_freelist.sby`` (register
+     - ``unit-rename`` (tag kills, resolves, kill-all and dispatches that
+       open several tags at once, against a model). Top-level
+       ``random_spec_s1`` and ``random_spec_s2`` (wrong-path instructions
+       and kills) and ``commit_resolve_kill_s1`` and
+       ``commit_resolve_kill_s2``. The top-level host puts at most one tag on
+       a dispatch, so two branches with no vector instruction between them
+       are reached in ``unit-rename`` only. ``rename_freelist.sby`` (register
        ownership across tag kills, resolves and kill-all at a reduced size).
        Mutant rows 23 (kill-all restore) and 62 (resolve check of the ROB).
    * - R2
@@ -90,9 +92,8 @@ section 5 of the known issues lists the gap as a weakness.
        followed by loads of the same bytes. A store is reported only once
        all its addresses are buffered and is written only after its commit,
        so its 512 writes are held at once, and at strides of 128 bytes or
-       more the test requires exactly 512 writes per store. ``unit-mem``
-       draws one such store with 510 writes at its fixed seed. Strided
-       stores also run at every EEW and LMUL in ``mem_strided_s1`` and
+       more the test requires exactly 512 writes per store. Strided stores
+       also run at every EEW and LMUL in ``mem_strided_s1`` and
        ``mem_matrix_strided_s1``.
    * - R5
      - critical
@@ -101,7 +102,7 @@ section 5 of the known issues lists the gap as a weakness.
        written.
      - An element whose address, index or mask bit comes from a poisoned word
        faults with cause 19, sends no AXI transaction and sets vstart to its
-       index.
+       index. Only the elements below it take effect.
      - ``unit-agu`` (poisoned mask and index words fault with cause 19, and a
        poisoned v0 word inside a unit-stride burst faults at the word's
        first element while the beats below it are still accessed, at aligned
@@ -118,10 +119,15 @@ section 5 of the known issues lists the gap as a weakness.
      - On a trap or trim at element i, requests past i are dropped and every
        remaining destination beat is written once, with loaded elements below
        i and old values at and past i.
-     - ``unit-mem`` (translation and RRESP faults, each destination beat
-       written exactly once). Top-level ``axi_errors``, ``mem_faults`` and
+     - ``unit-mem`` (translation and RRESP faults, trims included, with old
+       values at and past the fault and each destination beat written
+       exactly once). Top-level ``segment_fault_partway`` (a segment load
+       that traps or is trimmed inside a segment keeps the old value of every
+       field from that segment on, with no restart),
+       ``fault_first_trim``, ``axi_errors``, ``mem_faults`` and
        ``mem_faults_forms``. Mutant rows 49 and 52 (fault of a read-out
-       beat).
+       beat). No test runs a gather whose index group is its own
+       destination, the failing case itself.
    * - R7
      - major
      - A parked store element let a younger load to the same address issue
@@ -143,10 +149,10 @@ section 5 of the known issues lists the gap as a weakness.
        idle low.
      - ``unit-mem``: ``ncv_mem_wr_ids_tb`` (the time-out is logged with the
        address of the oldest write, which then neither holds nor chains a
-       new write) and the memory bench case ``lost_b`` (the store leaves the
-       table, so its range holds no load, and memory goes idle with the ID
-       quarantined). ``wr_ids.sby`` (a quarantined ID owns no write slot,
-       and idle follows the busy IDs). Top-level ``lost_write`` and
+       new write) and the memory bench case ``lost_b`` (memory goes idle with
+       the ID quarantined, which needs the store to have left the table).
+       ``wr_ids.sby`` (a quarantined ID owns no write slot, and idle follows
+       the busy IDs). Top-level ``lost_write`` and
        ``lost_write_chained`` (a store whose B response is lost, alone on
        its AWID or with an overlapping write chained on it: time-out within
        two limits, log, quarantine, memory idle, a younger load to the block
@@ -159,19 +165,26 @@ section 5 of the known issues lists the gap as a weakness.
        last-beat-to-rename cycles, which made it 65 cycles against 64.
      - The loop is budgeted as 15 + d + a + 40 <= 64 with d = 5 and a = 3.
        Loads without vector sources skip the Read stage, and no stage may be
-       added on that path.
-     - Top-level ``bw_vle64``, which prints the figure against the target
+       added on that path. The host of the target commits in the completion
+       cycle.
+     - Top-level ``bw_vle64``, which fails below 90 % of 32 bytes per cycle
        (verification plan, section 5).
    * - R10
      - major
      - Stores that woke on their data blocked the in-order load-store queue
-       in a copy loop, giving about a third of the bandwidth.
+       in a copy loop, giving about a third of the bandwidth. A loop that
+       loads each index group right before its gather was estimated at 0.57
+       elements per cycle.
      - Stores wake on their address operands and a separate store-data
-       sequencer chains on the data.
+       sequencer chains on the data. The gather target is measured with the
+       index registers loaded ahead, and the figure of the simple loop is
+       reported beside it.
      - ``unit-issue`` (store-data sequencer). Top-level ``copy_m8`` checks
        the results of a copy loop, and ``bw_copy`` measures its bandwidth
        (verification plan, section 5), for which the requirements set no
-       target.
+       target. Top-level ``gather`` measures both gather loops and fails
+       below 0.75 elements per cycle for the one with indices loaded
+       ahead.
    * - R11
      - major
      - Consecutive stores sharing a 32-byte block waited for each other's B
@@ -198,7 +211,7 @@ section 5 of the known issues lists the gap as a weakness.
      - Reporting resumes when the instruction is committed or killed.
      - ``unit-rename`` (the ROB blocks reporting behind a stop entry and
        resumes on commit or kill). ``rob_order.sby`` (report order across
-       kills). Mutant row 27.
+       kills). Mutant row 27 (reporting in a kill cycle).
    * - R14
      - minor
      - A unit reset on the shared interconnect could leave responses
@@ -208,7 +221,8 @@ section 5 of the known issues lists the gap as a weakness.
      - ``unit-mem`` (``ncv_mem_rd_ids_tb``, responses for free and
        quarantined IDs). ``axi_ids.m``. ``rd_ids.sby`` and ``wr_ids.sby``
        (responses for free IDs dropped and reported as unexpected). Top-level
-       ``reset_traffic``.
+       ``reset_traffic`` (a unit-only reset with memory idle, followed by a
+       checked run).
    * - S1
      - critical
      - A consumer chained on a load took the FMA sequencer and waited for a
@@ -234,10 +248,12 @@ section 5 of the known issues lists the gap as a weakness.
      - Memory idle was high while a committed store still sat in the store
        buffer, so a host fence passed early and a unit reset could discard a
        committed store.
-     - Memory idle is low from the commit of a store until its last write
-       has a B response or has been quarantined.
+     - Memory idle is low from the second clock edge after the commit of a
+       store until its last write has a B response or has been quarantined.
      - ``axi_ids.m`` and ``store_order.m`` (memory-idle property).
-       ``unit-mem`` (memory idle after a lost B).
+       ``unit-mem`` (memory idle after a lost B). No simulation test checks
+       directly that memory idle is low while a committed store waits in the
+       store buffer.
    * - S4
      - major
      - After a unit reset a late response for a quarantined ID could be taken
@@ -248,7 +264,8 @@ section 5 of the known issues lists the gap as a weakness.
        unit-only reset, the counterexample of ``axi_ids.m``).
        ``axi_ids.m``. ``rd_ids.sby`` and ``wr_ids.sby``
        (``a_quarantine_kept``), and their covers, which reach a unit reset
-       with quarantined IDs. Mutant rows 41 and 45.
+       with quarantined IDs. Mutant rows 41 and 45 (quarantine release and
+       count).
 
 2 Deviations from the architecture
 ==================================
