@@ -273,14 +273,20 @@ completes with cause 2 and has no other effect. The legality rules are those
 of the RISC-V V extension 1.0 (sections 3 to 7 and the instruction
 descriptions), with these choices of the implementation.
 
-* Half-precision FP (SEW 16 with an FP opcode) and SEW 8 FP are illegal.
+* Every FP operand must be FP32 or FP64, so an FP instruction at SEW 8 or
+  16 is illegal. The exceptions are the conversions whose only FP operand is
+  2*SEW wide, which are legal at SEW 16 (``vfwcvt.f.xu.v``,
+  ``vfwcvt.f.x.v``, ``vfncvt.xu.f.w``, ``vfncvt.x.f.w``,
+  ``vfncvt.rtz.xu.f.w`` and ``vfncvt.rtz.x.f.w``).
 * Every vector FP instruction (funct3 OPFVV or OPFVF, including moves,
   compares and ``vfmv.f.s``) is illegal when ``frm`` is 5, 6 or 7, also at
   vl = 0. The V extension reserves this case.
 * ``vset{i}vl{i}`` encodings are illegal in the unit.
 * Encodings of later extensions (Zvfh, Zvbb, Zvfbfwma) are illegal.
-* The checks that the V extension leaves to the implementation for vstart
-  (instructions that require vstart = 0) raise cause 2.
+* Reductions, ``vcpop.m``, ``vfirst.m``, ``vmsbf.m``, ``vmsif.m``,
+  ``vmsof.m``, ``viota.m`` and ``vcompress.vm`` are illegal when vstart is
+  not 0, as the V extension requires. Every other instruction accepts any
+  vstart and runs from it.
 
 An instruction with vl = 0 or vstart >= vl allocates no register, writes no
 vector register and completes with vstart 0. Scalar results are still
@@ -643,9 +649,11 @@ the log are specified in the RAS Registers specification and in the C header
 
 ``mem_idle_o`` is high when no AXI transaction of the unit is outstanding,
 except quarantined ones, and no committed store has data still in the store
-buffer. It goes low in the cycle a store is committed and stays low until the
-store's last write has received its B response or been quarantined. The host
-uses it for fences and before a unit-only reset.
+buffer. The store buffer sees a commit one cycle after ``commit_i``, so with
+``commit_i`` high in cycle T for a store, ``mem_idle_o`` is low from cycle
+T + 2. It stays low until the store's last write has received its B response
+or been quarantined. The host uses it for fences and before a unit-only
+reset, and must not act on it in the two cycles after it commits a store.
 
 11 Reset
 ========
