@@ -139,7 +139,9 @@ there. Where no test reaches the failing case itself, the entry says so.
      - ``unit-mem`` (a load waits for an older overlapping store).
        ``unit-agu`` (no header before the last translated request of the
        instruction before it). ``store_order.m``. Top-level
-       ``store_load_order_s1``. Mutant rows 43, 53 and 54 (load hold).
+       ``store_load_order_s1``. Mutant rows 43, 53 and 54 (load hold). No
+       test forces the failing case itself, a TLB miss on an element of a
+       scatter ahead of a load of the same bytes.
    * - R8
      - major
      - A store whose B response was lost held a younger load to the same
