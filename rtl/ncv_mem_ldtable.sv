@@ -336,12 +336,23 @@ module ncv_mem_ldtable
     next_mask      = next_info.masked ? mask_q[next_mask_slot] : '1;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (head_load_hdr) begin
+  // The read-out decodes the head record while the table is empty, and the
+  // free row count loads from that decode in every cycle. The record is
+  // reset to keep an unknown start value out of the count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_info_q <= '0;
+    end else if (head_load_hdr) begin
       head_info_q <= hdr_info;
-      head_mask_q <= hdr_i.masked ? hdr_i.mask : '1;
     end else if (head_pop_i) begin
       head_info_q <= next_info;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load_hdr) begin
+      head_mask_q <= hdr_i.masked ? hdr_i.mask : '1;
+    end else if (head_pop_i) begin
       head_mask_q <= next_mask;
     end
   end
