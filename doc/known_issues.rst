@@ -22,19 +22,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``make gate UNIT=ncv_mem``
-     - The reset check of the ``ncv_mem`` netlist fails, while its unit test
-       passes. From the first clock edge after reset, the ``rows_free``
-       field of ``lsu_rsp_o`` is unknown. The read-out loads its freed row
-       count in every cycle through a select on ``walked``, which comes from
-       the unreset head entry of the load table. Both choices are zero while
-       the table is empty, but the netlist passes the unknown select on
-       (``syn/README.rst`` section 6.5). Qualifying ``walked`` with a
-       non-empty table put the table count into the path from the ROB flush
-       to the free row count, which then missed by 101.3 ps at WC in the
-       linked netlist, so the fix is left to a change that keeps that path.
-       The top-level reset check passes, because the free row count is not
-       a control output of the top level.
 
 2 Features not yet verified
 ===========================
@@ -151,8 +138,8 @@ instruction of the V extension that the interface calls legal executes.
    * - Flat full-design synthesis
      - The flat ``make synth`` of ``ncv_top`` was stopped by the operating
        system at 10.2 GB. The full design is synthesized bottom up by
-       ``make synth-hier``, whose linked netlist meets at WC and BC
-       (``syn/README.rst`` section 6.4).
+       ``make synth-hier``, whose linked netlist of the RTL of commit
+       0cbe9ad meets at WC and BC (``syn/README.rst`` section 6.4).
    * - Reset distribution
      - The synchronized reset of the top level drives about 128,800 reset
        pins and the gating of the port handshakes. Before placement it has
@@ -192,16 +179,16 @@ instruction of the V extension that the interface calls legal executes.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
-       state (``syn/README.rst`` section 6.5). On the netlists of the
-       present RTL (commit cdbc252) the unit testbench passes on every unit
-       that has one, and the reset check passes on every unit except
-       ``ncv_mem``. ``ncv_vrf`` has no testbench and is given the reset
-       check only. The ``ncv_mem`` reset check fails because the free row
-       count in ``lsu_rsp_o`` turns unknown at the first clock edge after
-       reset (section 1). ``make gate-top-sim`` passes
-       ``kernel_unit_stride_add`` on the linked netlist of the same RTL, and
-       so do the other eight ``kernel_*`` tests run by hand on its model.
-       ``make gate-top-xinit`` passes on the same linked netlist.
+       state (``syn/README.rst`` section 6.5). The unit testbench and the
+       reset check pass on every unit netlist that has a testbench, that of
+       ``ncv_mem`` of the present RTL (commit 275f6f3) and the others of the
+       RTL of commit cdbc252, whose sources of those units are the present
+       ones. ``ncv_vrf`` has no testbench and is given the reset check only.
+       ``make gate-top-sim`` passes ``kernel_unit_stride_add`` on the linked
+       netlist of the RTL of commit cdbc252, and so do the other eight
+       ``kernel_*`` tests run by hand on its model. ``make gate-top-xinit``
+       passes on the same linked netlist. The top-level targets have not
+       been run on the present ``ncv_mem`` netlist.
        The reset check drives every input idle, and no run has used cell or
        wire delays.
 
@@ -256,12 +243,13 @@ rows of ``make test`` on commit 0cbe9ad.
        ``syn/README.rst`` section 6.4), with 31.7 ps of setup slack at WC
        from the flush output of ``ncv_rob`` into the free row count of
        ``ncv_mem``. The paths of the unbuffered reset are left out
-       (section 3). Two unit runs show negative slack from an input at the
-       full 750 ps input budget, ``ncv_issue`` (-160.2 ps, to an output
-       that the whole design leaves unloaded) and ``ncv_mem`` (-63.8 ps,
-       from ``flush_i`` to ``axi_req_o``, which in the whole design starts
-       at a register of ``ncv_rob``). Only the linked run signs off the
-       clock. After placement ``ncv_ras``, ``ncv_dispatch``,
+       (section 3). The linked run has not been repeated since the head
+       record of the load table was given a reset (commit 275f6f3). Two unit
+       runs show negative slack from an input at the full 750 ps input
+       budget, ``ncv_issue`` (-160.2 ps, to an output that the whole design
+       leaves unloaded) and ``ncv_mem`` (-138.6 ps on commit 275f6f3, from
+       ``flush_i`` to ``axi_req_o``, which in the whole design starts at a
+       register of ``ncv_rob``). Only the linked run signs off the clock. After placement ``ncv_ras``, ``ncv_dispatch``,
        ``ncv_rename`` and the reduced ``ncv_rob`` are timed, all meeting.
    * - Mutants
      - 64 of 65 killed
@@ -383,7 +371,12 @@ of them fails a test today.
        flow's models only by that target. Icarus uses the flow's models.
    * - Reset check inputs
      - The reset check holds every input idle, so a flip-flop left out of
-       reset that becomes known within four idle cycles is not caught.
+       reset that becomes known within four idle cycles is not caught. It
+       also does not reach state that traffic brings in from flip-flops
+       without reset. For example, when the last load leaves the load
+       table, the head record is loaded from the next table entry, which is
+       unknown in a run from unknown state until a load has been written
+       there, and the free row count can then be unknown again.
    * - FP unit netlist
      - The lane FMA, compare, convert and divide modules of ``ncv_fpu`` are
        kept whole through synthesis (``syn/README.rst`` section 2), which

@@ -935,7 +935,8 @@ finds it full. Masks (512 bits each) sit in a side table of 8 entries that
 only masked loads use, so a ninth masked load in the table waits at its
 header. The record and mask of the head load are copied into registers when
 the load becomes the head, so the read-out does not go through a table
-lookup. The records (32 of 179 bits) stay in flip-flops because a flush
+lookup. The head record is cleared at reset, because the read-out decodes
+it in every cycle, also while the table is empty. The records (32 of 179 bits) stay in flip-flops because a flush
 compares the ROB ID of every entry and two entries are read in every cycle,
 the next head record and the load of the old destination reader. The masks
 (8 of 512 bits) stay in flip-flops because they would fill 12

@@ -112,9 +112,10 @@ and branch coverage of the top-level suite, and `make synth` and `make pnr`
 run the implementation flow (`make synth-hier` synthesizes the units one at
 a time and times the linked netlist, and `make gate UNIT=<unit>` runs a
 unit testbench and a reset check from unknown state on a unit netlist).
-These do not run in CI. On the netlists of the present RTL the unit
-testbench passes on every unit netlist that has one (all but `ncv_vrf`), and
-the reset check passes on every unit netlist but `ncv_mem`, whose free row
-count is unknown after reset. `make gate-top-sim` passes a top-level test on
-the linked netlist, and `make gate-top-xinit` passes the reset check on it
-(`syn/README.rst` section 6.5, which gives the commit of each run).
+These do not run in CI. The unit testbench and the reset check pass on
+every unit netlist that has a testbench (all but `ncv_vrf`, which passes the
+reset check). `make gate-top-sim` passes a top-level test on the linked
+netlist, and `make gate-top-xinit` passes the reset check on it. The linked
+netlist was built from the RTL of commit cdbc252, before the head record of
+the load table in `ncv_mem` was given a reset (`syn/README.rst` section 6.5,
+which gives the commit of each run).
