@@ -21,20 +21,35 @@ PNR_UNITS    := ncv_ras ncv_rob ncv_agu ncv_mem ncv_rename ncv_dispatch \
 # Units past 40,000 cells are laid out on a reduced configuration
 PNR_REDUCE_ncv_rob   := rob_entries:16
 PNR_REDUCE_ncv_agu   := tlb_entries:4 tlb_misses:1
-PNR_REDUCE_ncv_issue := queue_entries:2 stream_beats:2 sequencer_slots:2
-PNR_REDUCE_ncv_perm  := lanes:1
-PNR_REDUCE_ncv_mem   := rob_entries:8 read_ids:8 write_ids:4 store_beats:32
 
 # ncv_ialu and ncv_fpu still hold over 80,000 cells at one lane, past what
 # the flow routes in 24 GB, so each is laid out as the modules of one lane
-PNR_SLICES_ncv_ialu  := ncv_ialu_mul_slice ncv_ialu_alu_lane ncv_ialu_div_lane
-PNR_SLICES_ncv_fpu   := ncv_fpu_fma ncv_fpu_divsqrt ncv_fpu_cvt ncv_fpu_misc
+# and the modules around them
+PNR_SLICES_ncv_ialu  := ncv_ialu_mul_slice ncv_ialu_alu_lane ncv_ialu_div_lane ncv_ialu_wbq
+PNR_SLICES_ncv_fpu   := ncv_fpu_fma ncv_fpu_divsqrt ncv_fpu_prep ncv_fpu_cvt ncv_fpu_result \
+                        ncv_fpu_misc
+
+# ncv_issue, ncv_perm and ncv_mem stay past 89,000 cells at their smallest
+# configurations, so each is laid out as those of its modules that stay
+# under about 35,000 cells at defaults equal to their instances. The larger
+# modules are left out (syn/README.rst section 5).
+PNR_SLICES_ncv_issue := ncv_issue_seq ncv_issue_store_seq ncv_issue_scoreboard
+PNR_SLICES_ncv_perm  := ncv_perm_reduce ncv_perm_fadd_beat ncv_perm_dest ncv_perm_read \
+                        ncv_perm_gather ncv_perm_mask ncv_perm_iota ncv_perm_slide \
+                        ncv_perm_instr
+PNR_SLICES_ncv_mem   := ncv_mem_wr_ids ncv_mem_ldwb ncv_mem_rdeng ncv_mem_ldindex \
+                        ncv_mem_ldold ncv_mem_wr_track ncv_mem_staq ncv_mem_wwalk \
+                        ncv_mem_wdog
 
 # The resource sharing pass had not finished after 30 minutes in ncv_mem,
 # after 40 minutes in ncv_perm and after 18 minutes in ncv_issue
 SYN_ARGS_ncv_mem   := -noshare
 SYN_ARGS_ncv_perm  := -noshare
 SYN_ARGS_ncv_issue := -noshare
+
+# A slice is synthesized with the settings of its unit
+$(foreach unit,$(PNR_UNITS),$(foreach slice,$(PNR_SLICES_$(unit)),\
+  $(eval SYN_ARGS_$(slice) ?= $(SYN_ARGS_$(unit)))))
 
 # The front end normally emits one module per instance, so the four lanes of
 # ncv_ialu would each be mapped by ABC. With instance caching, instances of
