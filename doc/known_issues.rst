@@ -165,8 +165,10 @@ instruction of the V extension that the interface calls legal executes.
        ``ncv_rob`` and ``ncv_agu`` at reduced sizes are laid out and pass
        ``make pnr UNIT=<unit>`` (``syn/README.rst`` sections 5 and 6.3).
        ``ncv_ialu`` and ``ncv_fpu`` are laid out as the modules of one
-       lane, and the modules that pass are listed in section 6.3. The
-       other units are not laid out.
+       lane, and the modules that pass are listed in section 6.3.
+       ``ncv_issue``, ``ncv_perm`` and ``ncv_mem`` have layout slices
+       defined (``syn/README.rst`` section 5.1) but not yet laid out.
+       ``ncv_vrf`` is not laid out.
 
        * ``ncv_vrf`` has failed three attempts. With the platform's track
          adjustment global routing overflows next to its 5,587 port bits
@@ -178,17 +180,29 @@ instruction of the V extension that the interface calls legal executes.
          ``Cfg``, but their smallest sound configurations still hold
          103,401 cells (issue), 89,280 cells (permutation, one lane) and
          243,823 cells (memory engines, whose byte placement does not
-         depend on the configuration), and they have no lane module to
-         stand in for them. Layouts of 60,000 cells take about 18 GB of
-         the flow, so none of the three has been run on the 24 GB machine.
+         depend on the configuration). Layouts of 60,000 cells take about
+         18 GB of the flow, so each unit is to be laid out as those of its
+         modules that hold under about 35,000 cells at defaults equal to
+         their instances. None of these slices has been laid out. They
+         leave out the queues, payloads and FPU sequencer of ``ncv_issue``,
+         the top level and reduction control of ``ncv_perm``, and in
+         ``ncv_mem`` the load table, the gather buffer, the store queue,
+         most of the write engine and the top levels, which are modules
+         past 35,000 cells or match no instance at their defaults.
+       * ``ncv_perm_reduce``, ``ncv_perm_mask``, ``ncv_mem_ldwb``,
+         ``ncv_perm_iota`` and ``ncv_mem_wr_ids`` miss setup at WC after
+         synthesis alone (by 945.6 ps down to 254.6 ps) on paths from an
+         input to an output, which the port budgets leave 1,000 ps.
        * ``ncv_ialu_alu_lane``, laid out alone, misses setup at WC by
          195.8 ps on a path from its control input to its result output,
          because the port budgets take 1,500 ps of the cycle from a path
-         that the unit runs from a register of its ALU pipe.
+         that the unit runs from a register of its ALU pipe. The pipe
+         that holds that register (``ncv_ialu_alu_pipe``) has 58,632 cells
+         with its four lanes, too many to be laid out in its place.
        * The one-lane ``ncv_ialu`` and ``ncv_fpu`` (82,730 and 81,054
-         cells) are not laid out whole, so their pipe control, operand
-         decode, result merge and write-back, about 39,000 and 20,000
-         cells, have no layout.
+         cells) are not laid out whole. Their write-back queue, operand
+         decode and result merge are slices of their own, but their pipe
+         and beat control are not modules and have no layout.
    * - Gate-level checks
      - ``make gate UNIT=<unit>`` runs the unit testbench on a unit netlist
        from random initial state and the Icarus reset check from unknown
