@@ -75,8 +75,9 @@ signature stays in the suite. The sweeps on recent RTL are given below.
    * - 84f029c
      - Seeds 300 to 339 of 42 memory, speculation and FP reduction tests
      - 1,680
-     - 2 failed (``random_spec`` 316 and 321, ``a_reader_flush``), both
-       pass from 905105e on
+     - 2 failed (``random_spec`` 316 and 321, both on the assertion
+       ``a_reader_flush``), kept as ``random_spec_s316``, and both pass
+       from 905105e on
    * - b1e09fd
      - ``random_spec`` seeds 400 to 479, seeds 400 to 419 of nine memory,
        speculation and FP reduction tests
@@ -90,7 +91,7 @@ signature stays in the suite. The sweeps on recent RTL are given below.
      - All passed
    * - 3787b8b
      - Seeds 600 to 619 of 43 memory, speculation and FP reduction test
-       configurations, seeds 600 to 659 of ``random_spec`` and
+       configurations, seeds 620 to 659 of ``random_spec`` and
        ``reset_traffic_stores``, seeds 620 to 699 of ``mem_backpressure``
        with and without ``+w_after_aw``
      - 1,100
@@ -98,7 +99,7 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        ``mem_backpressure_waw_s610``, which passes from cdbc252 on
    * - 27b6203
      - Seeds 700 to 719 of 43 memory, speculation and FP reduction test
-       configurations, seeds 700 to 779 of ``random_spec``,
+       configurations, seeds 720 to 779 of ``random_spec``,
        ``reset_traffic_stores`` and ``mem_backpressure`` with and without
        ``+w_after_aw``
      - 1,100
@@ -212,7 +213,7 @@ instruction of the V extension that the interface calls legal executes.
 The following table gives each target of the requirements with its
 measured figure and the make target that measured it. The bandwidth, FMA
 chain, kill, gather and reads-outstanding figures were measured by their
-rows of ``make test`` on commit 0cbe9ad.
+rows of ``make test`` on commit e9315d9.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -263,8 +264,11 @@ rows of ``make test`` on commit 0cbe9ad.
        budget, ``ncv_issue`` (-160.2 ps, to an output that the whole design
        leaves unloaded) and ``ncv_mem`` (-138.6 ps on commit 275f6f3, from
        ``flush_i`` to ``axi_req_o``, which in the whole design starts at a
-       register of ``ncv_rob``). Only the linked run signs off the clock. After placement ``ncv_ras``, ``ncv_dispatch``,
-       ``ncv_rename`` and the reduced ``ncv_rob`` are timed, all meeting.
+       register of ``ncv_rob``). Only the linked run signs off the clock.
+       After placement ``ncv_ras``, ``ncv_dispatch``, ``ncv_rename``, the
+       reduced ``ncv_rob`` and ``ncv_agu`` and the modules of
+       ``syn/README.rst`` section 6.3 are timed. All of them meet except
+       ``ncv_ialu_alu_lane`` and ``ncv_mem_wr_ids`` (section 3).
    * - Mutants
      - 64 of 65 killed
      - ``make mutants`` in ``bash .ci/run`` on commit 4ebd21f, 1,800 s at
@@ -283,10 +287,10 @@ rows of ``make test`` on commit 0cbe9ad.
        merged), and every cover point of the verification plan was hit.
        Every exclusion in ``dv/coverage/exclusions.tsv`` carries its
        reason. The run with ``JOBS=3 COV_JOBS=3`` took 2.8 minutes on a
-       shared machine, with the simulator already built. ``ncv_perm`` has no uncovered line or branch. Eight
-       of its branches, which four lanes never take, and the zero arm of
-       its crossbar, which both instances tie off, are excluded with their
-       reasons. ``compress_full``, ``fp_reduction_inf`` and
+       shared machine, with the simulator already built. ``ncv_perm`` has
+       no uncovered line or branch. Eight of its branches, which four lanes
+       never take, and the zero arm of its crossbar, which both instances
+       tie off, are excluded with their reasons. ``compress_full``, ``fp_reduction_inf`` and
        ``reduction_contention`` reach a compress that fills its group, a
        sum of opposite infinities and a reduction write-back that waits for
        its old destination. ``reduction_contention`` depends on VRF bank

@@ -64,7 +64,7 @@ the flow not yet done.
 
 The following figures were measured on this repository. Each names the make
 target that produced it. The five performance figures and the reads
-outstanding were measured by their rows of `make test` on commit 0cbe9ad.
+outstanding were measured by their rows of `make test` on commit e9315d9.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
