@@ -60,7 +60,7 @@ The harness contains the following models.
 
 A run under ``+w_hold`` prints the cycles in which the hold alone kept an
 offered W beat or AW waiting. In the rows of ``dv/tests/tests.tsv`` that use
-it (``python3 dv/run_tests.py --only w_hold`` on commit e3325d7) W was held
+it (``python3 dv/run_tests.py --only w_hold`` on commit e9315d9) W was held
 in 72 (``lost_write_w_hold``) to 12,836 cycles (``strided_store_long_w_hold``)
 and AW in 118 to 13,086 cycles. ``mem_strided_w_hold_zero_s4`` holds W in
 17 cycles and AW in none, because the unit seldom offers a W beat in the
@@ -834,9 +834,7 @@ the host-operation cases of the interface, with the test that covers each
 one. A case counts as covered only when a passing test reaches it. The
 counts of host cycles in parentheses are taken from the ``host cycle`` lines
 and the kill-all dispatch line that the speculation tests print at their
-end.
-They were recorded at commits 5f4d8ef to 56f70d5, depend on the timing of the
-RTL and have not been taken again on the present tree.
+end, in runs on commit e9315d9. They depend on the timing of the RTL.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -913,24 +911,25 @@ RTL and have not been taken again on the present tree.
        ``random_fp_reduction_kill_all_s2``
      - Covered (one and four cycles in the random tests)
    * - Commit and kill-all in one cycle
-     - ``random_fp_reduction_kill_all_s2``
-     - Covered (one cycle, and one more with a resolve)
+     - ``commit_resolve_kill_s1``, ``random_fp_reduction_kill_all_s2``
+     - Covered (two cycles in the directed test, and in the random test one
+       cycle that also holds a resolve)
    * - Commit and kill by tag in one cycle
-     - ``random_spec_s1``, ``random_fp_reduction_spec_s1``
-     - Covered (two and four cycles)
+     - ``random_spec_s91``, ``random_fp_reduction_spec_s1``
+     - Covered (two and seven cycles)
    * - Resolve and kill in one cycle
      - ``random_spec_s1``, ``random_fp_reduction_spec_s1``
-     - Covered (two cycles each)
+     - Covered (one cycle each)
    * - Trap commit with a kill or a resolve in one cycle
      - ``commit_resolve_kill_s1``, ``random_spec_s91``
-     - Covered (two cycles of each combination, and one trap commit with a
-       kill and one with a resolve)
+     - Covered (two cycles of each combination, and two trap commits with a
+       kill in the random test)
    * - Kill-all while a dispatch waits, which the host withdraws
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
      - Covered (two and 20 withdrawn dispatches)
    * - Dispatch taken in the cycle of a kill-all
      - ``random_spec_s1``, ``random_fp_reduction_kill_all_s2``
-     - Covered (one and five dispatches). The host offers the oldest
+     - Covered (one and four dispatches). The host offers the oldest
        discarded program instruction in the kill-all cycle.
    * - Dispatch in the cycle of a kill
      - ``kill_latency``
@@ -985,11 +984,14 @@ of the code that the SECDED unit test also uses.
 5 Targets
 =========
 
-The targets are measured against the fixed memory mode (40 cycles from AR or AW
-handshake to the first R beat or B, no backpressure), with the host committing
-in the completion cycle. Each figure is printed by its row of ``make test``,
-and the results below were measured by those rows on commit 0cbe9ad. The following table gives the definition of each
-figure, its target and that result.
+The bandwidth, FMA chain and gather targets are measured against the fixed
+memory mode (40 cycles from AR or AW handshake to the first R beat or B, no
+backpressure), with the host committing in the completion cycle.
+``kill_latency`` and ``reads_outstanding`` answer every read after 400
+cycles, so that the reads stay outstanding. Each figure is printed by its row
+of ``make test``, and the results below were measured by those rows on commit
+e9315d9. The following table gives the definition of each figure, its target
+and that result.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -1040,8 +1042,7 @@ so its first appearance identifies it.
 
 The following rows print a figure for which the requirements set no target.
 They use the memory mode of the targets and pass when their results match
-the model. The results below were measured by those rows on commit cbe2717,
-whose RTL is that of f41e2db.
+the model. The results below were measured by those rows on commit e9315d9.
 
 .. list-table:: Reported figures
    :header-rows: 1
