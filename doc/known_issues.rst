@@ -278,7 +278,9 @@ rows of ``make test`` on commit e9315d9.
        mutant-equiv`` on commit e1d5d87 (Yosys ``equiv_simple`` on paired
        registers and ABC ``dsec``, 60 s for the row and 180 s with the
        control fault), which is kept out of CI (``dv/mutants/README.rst``
-       section 4.2).
+       section 4.2). The read-out and the gather walk of ``ncv_mem``
+       changed after the CI run, and of the rows on those files only 59
+       and 60 were run again (``doc/verification_plan.rst`` section 7).
    * - Coverage
      - 99.2 % lines, 99.1 % branches
      - Meets 90 % of each (``make coverage`` on commit 1a69887, top-level

@@ -901,7 +901,7 @@ end, in runs on commit e9315d9. They depend on the timing of the RTL.
    * - Reset while stores wait for commit and reads are outstanding
      - ``reset_traffic_stores``
      - Covered. A reset while committed stores are still being written is
-       not tested, as section 8 states.
+       not tested, as section 9 states.
    * - Every legal cycle with two or more of commit, resolve, kill and
        kill-all (interface section 5.3)
      - ``commit_resolve_kill_s1``, ``commit_resolve_kill_s2``
@@ -1073,8 +1073,8 @@ Line and branch coverage of the top-level suite has a target of 90 % of
 each. The following table gives the figures per unit (the files
 ``rtl/ncv_<unit>*.sv``) measured by ``make coverage`` on commit 1a69887, with
 the 167 passing simulator tests merged and ``reads_outstanding`` left out.
-The exclusions, and the uncovered points known to be out of reach of the
-top-level tests, are given in ``dv/coverage/README.rst`` section 3.
+The uncovered points known to be out of reach of the top-level tests are
+given in ``dv/coverage/README.rst`` section 3.
 
 .. list-table:: Coverage
    :header-rows: 1
@@ -1135,6 +1135,49 @@ top-level tests, are given in ``dv/coverage/README.rst`` section 3.
      - 99.2 % (1849/1864)
      - 99.1 % (2032/2050)
 
+Every row of ``dv/coverage/exclusions.tsv`` gives its reason, and a row that
+matches no point stops the report. The following table summarizes the 14
+rows.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Points left out
+     - Files
+     - Reason
+   * - Assertion sections inside ```ifndef SYNTHESIS``
+     - every ``rtl/ncv_*.sv``
+     - Simulation checks, not logic that is built
+   * - ``seg_recip_table`` and the tree-size functions
+     - ``ncv_agu_run``, ``ncv_ialu_mul_lane``
+     - Constant functions, evaluated only at elaboration for localparams
+   * - ``page_mask`` and ``round_up``
+     - ``ncv_agu_tlb``, ``ncv_fpu_divsqrt_round``
+     - Verilator 5.052 never counts a case arm that returns from a function,
+       as a small example showed. The page sizes and rounding modes are run
+       by ``bw_vle64``, the random memory tests, ``random_fp_s1`` and
+       ``fp_special``.
+   * - ``default`` arms of three state machines
+     - ``ncv_perm``, ``ncv_perm_fred``, ``ncv_perm_red``
+     - Unreachable, because each state register is reset and only loaded
+       with a named state
+   * - The ``else`` arms of ``last_pass`` and the ``RedFinal`` arm of
+       ``fold_needed``
+     - ``ncv_perm``, ``ncv_perm_red``
+     - Both conditions are constant at four lanes. The arms are taken by
+       the permutation unit bench at one lane.
+   * - A reduction without a read of its old destination
+     - ``ncv_perm_jobs``
+     - Dispatch sets ``vd_read`` on every reduction
+   * - The zero arm of the crossbar
+     - ``ncv_perm_xbar``
+     - Both instances tie ``zero_i`` to zero
+
+A ``line`` row removes every point of its line, so the rows on
+``last_pass``, ``fold_needed`` and ``vd_read`` also leave out the arm that is
+taken.
+
 6 Formal proofs
 ===============
 
@@ -1145,7 +1188,9 @@ the wrappers, their invariants, their limits and the time of each proof.
 Every proof must be decided. A failed, bounded or undecided proof, an error
 or a run past the time limit fails the target. The following table lists the
 proof files. Every one of their 17 proofs passed in ``make formal`` on commit
-10190aa, and again in the CI run of section 2 on commit 4ebd21f.
+10190aa, and again in the CI run of section 2 on commit 4ebd21f. The proof
+files, their wrappers and the RTL files they read are the same on commit
+e9315d9.
 
 .. list-table:: Proof files
    :header-rows: 1
@@ -1227,7 +1272,70 @@ The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
      - Row 25 survives and is waived as equivalent, the only waiver of both
        tables. ``make mutant-equiv`` proves it equivalent, outside CI.
 
-8 Not covered
+The read-out and the gather walk of ``ncv_mem`` changed after that run (the
+row release of section 2). Of the rows on those files only 59 and 60 were
+run again.
+
+8 Lint
+======
+
+``make lint`` checks the shipped build ``rtl/ncv.f`` with the macro models of
+``rtl/ncv_sim_macros.f`` twice, with ``verilator --lint-only -Wall`` and the
+waiver file ``dv/lint/waivers.vlt``, and with ``slang -Werror``. Any warning
+fails the target. It passed with no warning on commit e9315d9. The slang run
+has no waiver. The waiver file holds the following rules, each with its
+reason above it.
+
+.. list-table:: Lint waivers of dv/lint/waivers.vlt
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Rule
+     - File
+     - Reason
+   * - ``UNUSEDPARAM``
+     - ``ncv_pkg.sv``, ``ncv_mem_pkg.sv``
+     - The shared packages hold constants of every unit, and no build uses
+       all of them
+   * - ``SYNCASYNCNET``
+     - ``ncv_rst_sync.sv``
+     - The synchronized resets also disable the concurrent assertions of
+       every unit
+
+The RTL also holds 63 inline waivers, each a ``lint_off`` and ``lint_on``
+pair around the lines it covers, with its reason in a comment above it. The
+following table groups them.
+
+.. list-table:: Inline lint waivers
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Rule
+     - Count
+     - Reason
+   * - ``SYNCASYNCNET``
+     - 23
+     - Around the assertion section of a module. The assertions sample the
+       reset, which Verilator reports as a reset net used both
+       asynchronously and synchronously.
+   * - ``UNUSEDSIGNAL``
+     - 38
+     - Signals of which the module reads only a part. Most are ports or
+       signals of a shared struct type, or helper functions that read a few
+       fields of their argument. The others are AXI IDs wider than the pool,
+       counts whose top bit drops in a slot index, the low bits of a
+       product, the leaf offsets of a search tree, a FIFO count whose ready
+       is used instead, and RAM column bits that are written as zero and
+       never read.
+   * - ``PINCONNECTEMPTY``
+     - 2
+     - The head index output of the issue FIFO, which the two sequencers do
+       not use
+
+The simulator and unit testbench builds turn lint warnings off or waive
+them on their own command lines, so only ``make lint`` signs off lint.
+
+9 Not covered
 =============
 
 The following are not covered by any passing top-level test.
