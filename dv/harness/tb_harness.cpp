@@ -78,6 +78,7 @@ struct Harness::ReadTxn {
   unsigned sent        = 0;
   uint64_t ready_cycle = 0;
   bool     lost        = false;
+  bool     released    = false;  // answered late by release_lost_reads()
 };
 
 struct Harness::WriteTxn {
@@ -90,6 +91,11 @@ struct Harness::WriteTxn {
   uint64_t b_cycle     = 0;
   unsigned error       = 0;  // BRESP
   bool     lost        = false;
+  bool     held        = false;  // B held by hold_b()
+  bool     released    = false;  // let go by release_b()
+
+  // Bytes for the bus memory at the B handshake under writes_at_b
+  std::vector<std::pair<uint64_t, uint8_t>> deferred;
 };
 
 struct Harness::MmuTxn {
@@ -1014,7 +1020,7 @@ unsigned Harness::withheld_writes() const {
   std::set<unsigned> stuck;
   unsigned           count = 0;
   for (auto &txn : writes_) {
-    if (txn->lost) stuck.insert(txn->id);
+    if (txn->lost || txn->held) stuck.insert(txn->id);
     if (stuck.count(txn->id)) count++;
   }
   return count;
@@ -1026,6 +1032,52 @@ void Harness::release_lost_writes() {
       txn->lost    = false;
       txn->b_cycle = cycle_;
     }
+}
+
+// A B response already offered stays valid, as AXI requires
+void Harness::hold_b(unsigned id) {
+  held_b_ids_.insert(id);
+  bool first = true;
+  for (auto &txn : writes_) {
+    if (txn->id != id) continue;
+    bool offered = first && b_active_ && b_id_ == id;
+    if (!offered && !txn->released) txn->held = true;
+    first = false;
+  }
+}
+
+unsigned Harness::release_b(unsigned id, unsigned count) {
+  unsigned released = 0;
+  for (auto &txn : writes_) {
+    if (released == count) break;
+    if (txn->id != id || !txn->held) continue;
+    txn->held     = false;
+    txn->released = true;
+    released++;
+  }
+  return released;
+}
+
+void Harness::open_b(unsigned id) {
+  held_b_ids_.erase(id);
+  for (auto &txn : writes_)
+    if (txn->id == id) txn->held = false;
+}
+
+unsigned Harness::held_b(unsigned id) const {
+  unsigned count = 0;
+  for (auto &txn : writes_) count += txn->id == id && txn->held;
+  return count;
+}
+
+void Harness::release_lost_reads() {
+  for (auto &entry : reads_) {
+    ReadTxn &txn = *entry.second;
+    if (!txn.lost) continue;
+    txn.lost        = false;
+    txn.released    = true;
+    txn.ready_cycle = cycle_;
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -1062,7 +1114,21 @@ void Harness::axi_drive() {
   top_->w_ready_i  = w_ready_;
   top_->ar_ready_i = ar_ready_;
 
-  // Read data: a beat offered stays until it is taken
+  // Read data: a beat offered stays until it is taken. A read answered by
+  // release_lost_reads() goes first and keeps the channel until its last
+  // beat, the one with beats sent first, then the lowest ARID.
+  if (!r_active_) {
+    const ReadTxn *late = nullptr;
+    for (auto &entry : reads_) {
+      const ReadTxn &txn = *entry.second;
+      if (!txn.released || txn.ready_cycle > cycle_) continue;
+      if (!late || (txn.sent > 0 && late->sent == 0)) late = &txn;
+    }
+    if (late) {
+      r_active_ = true;
+      r_id_     = late->id;
+    }
+  }
   if (!r_active_ && !reads_.empty() && (fixed || !rng.chance(axi.r_gap))) {
     std::vector<unsigned> ready;
     uint64_t              oldest = UINT64_MAX;
@@ -1096,13 +1162,27 @@ void Harness::axi_drive() {
     }
   }
 
-  // Write responses, in order per ID
+  // Write responses, in order per ID. One let go by release_b() goes first
+  // and waits for no latency.
+  if (!b_active_) {
+    std::set<unsigned> seen_ids;
+    for (auto &txn : writes_) {
+      if (seen_ids.count(txn->id)) continue;
+      seen_ids.insert(txn->id);
+      if (txn->released && txn->received > txn->len && !txn->lost) {
+        b_active_ = true;
+        b_id_     = txn->id;
+        b_resp_   = txn->error;
+        break;
+      }
+    }
+  }
   if (!b_active_ && (fixed || !rng.chance(axi.b_gap))) {
     std::set<unsigned> seen_ids;
     for (auto &txn : writes_) {
       if (seen_ids.count(txn->id)) continue;
       seen_ids.insert(txn->id);
-      if (txn->received > txn->len && !txn->lost && txn->b_cycle <= cycle_) {
+      if (txn->received > txn->len && !txn->lost && !txn->held && txn->b_cycle <= cycle_) {
         b_active_ = true;
         b_id_     = txn->id;
         b_resp_   = txn->error;
@@ -1115,7 +1195,8 @@ void Harness::axi_drive() {
   top_->b_resp_i  = b_resp_;
 }
 
-void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe) {
+void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe,
+                               std::vector<std::pair<uint64_t, uint8_t>> *deferred) {
   for (unsigned k = 0; k < kBeat; k++) {
     if (!strobe[k]) continue;
     uint64_t paddr = address + k;
@@ -1156,7 +1237,9 @@ void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint
     }
     pending_byte_count_--;
     if (queue.empty()) pending_bytes_.erase(it);
-    if (!phys.write_error_blocks.count(paddr & ~31ull)) phys.write8(paddr, data[k]);
+    if (phys.write_error_blocks.count(paddr & ~31ull)) continue;
+    if (deferred) deferred->push_back({paddr, data[k]});
+    else phys.write8(paddr, data[k]);
   }
 }
 
@@ -1197,6 +1280,7 @@ void Harness::axi_update() {
   }
 
   // Read data
+  if (on_r_channel) on_r_channel(top_->r_valid_i, top_->r_ready_o, top_->r_id_i, top_->r_last_i);
   if (r_active_ && top_->r_ready_o) {
     ReadTxn &txn = *reads_[r_id_];
     txn.sent++;
@@ -1236,7 +1320,10 @@ void Harness::axi_update() {
       if (phys.lost_write_blocks.erase(block)) txn->lost = true;
     if (verbose && txn->lost)
       std::printf("%8llu AW id %u: B response withheld\n", (unsigned long long)cycle_, txn->id);
+    for (uint64_t block = start; block <= end; block += kBeat)
+      if (hold_b_blocks.erase(block)) held_b_ids_.insert(txn->id);
     if (on_write_address) on_write_address(txn->id, txn->addr, txn->len);
+    txn->held = held_b_ids_.count(txn->id) != 0;
     writes_.push_back(std::move(txn));
   }
   if (top_->w_valid_o && w_ready_) {
@@ -1268,7 +1355,8 @@ void Harness::axi_update() {
       auto error = phys.write_error_blocks.find((address + k) & ~31ull);
       if (beat[kBeat + k] && error != phys.write_error_blocks.end()) target->error = error->second;
     }
-    apply_write_beat(address, beat.data(), beat.data() + kBeat);
+    apply_write_beat(address, beat.data(), beat.data() + kBeat,
+                     writes_at_b ? &target->deferred : nullptr);
     target->received++;
     if (target->received > target->len)
       target->b_cycle = axi.fixed ? std::max(cycle_ + 1, target->aw_cycle + axi.fixed_latency)
@@ -1276,14 +1364,18 @@ void Harness::axi_update() {
   }
 
   // Write response
+  if (on_b_channel) on_b_channel(top_->b_valid_i, top_->b_ready_o, top_->b_id_i);
   if (b_active_ && top_->b_ready_o) {
     if (verbose)
       std::printf("%8llu B id %u resp %u\n", (unsigned long long)cycle_, b_id_, b_resp_);
     for (auto it = writes_.begin(); it != writes_.end(); ++it)
       if ((*it)->id == b_id_) {
+        for (auto &byte : (*it)->deferred) phys.write8(byte.first, byte.second);
+        if (on_write_response) on_write_response(b_id_, (*it)->addr, b_resp_);
         writes_.erase(it);
         break;
       }
+    b_responses++;
     b_active_ = false;
   }
 }

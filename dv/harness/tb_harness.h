@@ -169,6 +169,35 @@ class Harness {
   // those behind them on their IDs, and the release that answers them
   unsigned withheld_writes() const;
   void     release_lost_writes();
+
+  // B responses held by the interconnect. hold_b() holds every B on an ID
+  // that is not offered yet, and those of later writes on it, until
+  // open_b(). The next write that covers a block of hold_b_blocks holds its
+  // own ID the same way from its AW on. release_b() lets the next count
+  // held B on an ID go, in AW order. Each is offered without a gap from the
+  // next cycle on, the reset cycles included, and stays valid until taken.
+  std::set<uint64_t> hold_b_blocks;
+  void               hold_b(unsigned id);
+  unsigned           release_b(unsigned id, unsigned count = 1);
+  void               open_b(unsigned id);
+  unsigned           held_b(unsigned id) const;
+
+  // Write data reaches the bus memory with the B handshake instead of with
+  // the W beat, as behind an interconnect that buffers writes, so a read
+  // sent before the B returns the old bytes
+  bool writes_at_b = false;
+
+  // Lost reads answered now. Their beats are offered without a gap from the
+  // next cycle on, the reset cycles included.
+  void release_lost_reads();
+
+  // Response channels as sampled before every rising edge, reset cycles
+  // included, and the B handshakes with the address of the write answered
+  uint64_t b_responses = 0;
+  std::function<void(bool valid, bool ready, unsigned id)>            on_b_channel;
+  std::function<void(bool valid, bool ready, unsigned id, bool last)> on_r_channel;
+  std::function<void(unsigned id, uint64_t addr, unsigned resp)>      on_write_response;
+
   std::vector<uint64_t> cmpl_cycles;      // per program index, cycle of its completion
   std::vector<uint64_t> dispatch_cycles;  // per program index, cycle of its last dispatch
 
@@ -306,7 +335,8 @@ class Harness {
   void     resolve_tag(unsigned tag);
   void     note_host_cycle(const RtlCompletion &completion, bool kill_now, const Injection &kill);
   ncv::Request next_request(bool &wrong);
-  void     apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe);
+  void     apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe,
+                            std::vector<std::pair<uint64_t, uint8_t>> *deferred = nullptr);
   void     compare_completion(const Record &record, const ncv::Completion &expected,
                               bool hw_expected = false);
   bool     program_done() const;
@@ -356,6 +386,9 @@ class Harness {
   uint64_t aw_hold_until_ = 0;
   bool     w_held_  = false;
   bool     aw_held_ = false;
+
+  // IDs on which the interconnect holds every B response not yet offered
+  std::set<unsigned> held_b_ids_;
 
   // Expected byte writes of committed stores, oldest first, per address
   struct PendingByte {
