@@ -22,6 +22,20 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
+   * - ``late_b_unit_reset``
+     - A B response offered to a quarantined AWID during a unit reset is
+       counted in every reset cycle although BREADY is low, so the ID leaves
+       quarantine in the reset and its late B responses count as
+       ``UNEXP_RSP`` instead of ``LATE_RSP``.
+   * - ``late_b_unit_reset_w_hold_s2``
+     - As ``late_b_unit_reset``, with AW ahead of W.
+   * - ``late_b_unit_reset_reuse``
+     - The same fault returns the quarantined AWID to the pool, so the next
+       store is sent on it and takes the old B as its own. The younger load
+       reads before the store's B, ``mem_idle_o`` rises early and the load
+       returns the old bytes.
+   * - ``late_b_unit_reset_reuse_w_hold_s2``
+     - As ``late_b_unit_reset_reuse``, with AW ahead of W.
 
 2 Features not yet verified
 ===========================

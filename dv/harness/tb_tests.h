@@ -79,7 +79,8 @@ bool test_compress_full(Harness &h);
 bool test_fp_reduction_inf(Harness &h);
 bool test_reduction_contention(Harness &h);
 
-// Buffer bit flips, x0 strides and trimmed vl of tb_tests_ras.cpp
+// Buffer bit flips, x0 strides, trimmed vl and late responses across a unit
+// reset of tb_tests_ras.cpp
 bool test_ldb_single(Harness &h);
 bool test_ldb_double(Harness &h);
 bool test_ldb_double_first(Harness &h);
@@ -90,6 +91,9 @@ bool test_ldb_double_unused(Harness &h);
 bool test_buffer_collisions(Harness &h);
 bool test_stride_x0(Harness &h);
 bool test_fault_first_trim(Harness &h);
+bool test_late_b_unit_reset(Harness &h);
+bool test_late_b_unit_reset_reuse(Harness &h);
+bool test_late_r_unit_reset(Harness &h);
 
 // Lost B responses, mask poison, long strides and store bandwidth of
 // tb_tests_store.cpp

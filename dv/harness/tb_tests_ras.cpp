@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_tests_ras.cpp
-// Buffer bit flips, x0 strides and trimmed vl
+// Buffer bit flips, x0 strides, trimmed vl, late responses
 // ============================================================================
 
 #include <algorithm>
@@ -1102,6 +1102,492 @@ bool test_fault_first_trim(Harness &h) {
   }
   std::printf("%zu fault-only-first loads, %u trimmed\n", expected.size(), trims);
   h.expect_forms_executed({"fault-only-first load", "fault-only-first segment load"});
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Late responses across a unit reset
+// ----------------------------------------------------------------------------
+
+namespace {
+
+constexpr uint64_t kLateWrites = kData + 0x3000;  // 16 slots of 128 bytes each
+constexpr uint64_t kLateReuse  = kData + 0x4000;
+constexpr uint64_t kLateReads  = kData + 0x5000;
+constexpr uint64_t kLateDump   = kDump + 0x10000;
+
+constexpr unsigned kWriteLimit  = 3;     // WDOG_LIMIT ticks for the write time-out
+constexpr unsigned kReadLimit   = 32;    // ticks, above twice the worst read latency
+constexpr unsigned kExpireWait  = 4000;  // cycles until an expired ID is reported
+constexpr unsigned kTakeWait    = 40;    // cycles after a reset until ready rises
+constexpr unsigned kOldBDelay   = 10;    // new AW to the old B response
+constexpr unsigned kNewBDelay   = 40;    // new AW to its own B response
+constexpr unsigned kReadLatency = 10;    // AR to R, well inside the gap of the two B
+constexpr uint8_t  kOldByte     = 0x9f;  // memory at the reused address before the store
+constexpr uint8_t  kDumpByte    = 0x5a;  // dump area before the dump
+
+const unsigned kResetLengths[] = {3, 4, 5, 6};
+
+// Rounds stop past this many errors, because run_until_done() gives up
+// after 50. A failing store and load round can pass 50 alone, so that test
+// stops after its first failing round.
+constexpr uint64_t kMostFailures = 40;
+
+bool covers_block(uint64_t addr, unsigned len, uint64_t block) {
+  uint64_t first = addr & ~(kBlock - 1);
+  return block >= first && block <= first + kBlock * len;
+}
+
+// A response channel in every cycle. The response offered from the first
+// cycle of a unit reset must stay valid with ready low through it and be
+// taken in the first cycle ready rises after it.
+struct ChannelWatch {
+  bool     in_reset     = false;
+  unsigned reset_cycles = 0;
+  unsigned reset_valid  = 0;
+  unsigned reset_ready  = 0;
+  unsigned wait_cycles  = 0;
+  bool     ready_seen   = false;
+  bool     valid_then   = false;
+
+  void sample(bool valid, bool ready) {
+    if (in_reset) {
+      reset_cycles++;
+      reset_valid += valid;
+      reset_ready += ready;
+      return;
+    }
+    if (!reset_cycles || ready_seen) return;
+    wait_cycles++;
+    ready_seen = ready;
+    valid_then = valid;
+  }
+
+  void check(Harness &h, unsigned cycles, const std::string &what) const {
+    std::printf("%s: valid in %u and ready in %u of %u reset cycles, ready %u cycles after it\n",
+                what.c_str(), reset_valid, reset_ready, reset_cycles, wait_cycles);
+    h.checker.expect(reset_cycles == cycles && reset_valid == cycles, h.cycle(),
+                     what + ": response not offered in every cycle of the reset");
+    h.checker.expect(reset_ready == 0, h.cycle(),
+                     what + ": ready high in " + std::to_string(reset_ready) +
+                         " cycles of the unit reset");
+    h.checker.expect(ready_seen && wait_cycles <= kTakeWait, h.cycle(),
+                     what + ": ready low for " + std::to_string(wait_cycles) +
+                         " cycles after the unit reset");
+    h.checker.expect(!ready_seen || valid_then, h.cycle(),
+                     what + ": response withdrawn before ready rose");
+  }
+};
+
+struct RasRead {
+  uint32_t late        = 0;
+  uint32_t unexpected  = 0;
+  uint32_t quarantined = 0;
+};
+
+RasRead read_late(Harness &h) {
+  for (unsigned k = 0; k < 4; k++) h.step();
+  RasRead seen;
+  seen.late        = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_LATE_RSP));
+  seen.unexpected  = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_UNEXP_RSP));
+  seen.quarantined = h.apb_read(NCV_RAS_QUARANTINED_OFFSET);
+  return seen;
+}
+
+void expect_late(Harness &h, const RasRead &seen, uint32_t late, uint32_t quarantined,
+                 const std::string &what) {
+  std::printf("%s: LATE_RSP %u, UNEXP_RSP %u, QUARANTINED %u\n", what.c_str(), seen.late,
+              seen.unexpected, seen.quarantined);
+  h.checker.expect(seen.late == late, h.cycle(),
+                   what + ": LATE_RSP " + std::to_string(seen.late) + ", expected " +
+                       std::to_string(late));
+  h.checker.expect(seen.unexpected == 0, h.cycle(),
+                   what + ": UNEXP_RSP " + std::to_string(seen.unexpected) + ", expected 0");
+  h.checker.expect(seen.quarantined == quarantined, h.cycle(),
+                   what + ": QUARANTINED " + std::to_string(seen.quarantined) + ", expected " +
+                       std::to_string(quarantined));
+}
+
+// Full reset, every interrupt enabled and every register loaded
+bool start_round(Harness &h) {
+  uint64_t failures = h.checker.failures;
+  h.new_program();
+  h.reset(8, true);
+  h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, NCV_RAS_CLASS_MASK);
+  h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after reset");
+  h.preload(kInit, random_bytes(h.rng, 32 * 64));
+  for (unsigned reg = 0; reg < 32; reg += 8)
+    h.program.push_back({make(load_whole(64, reg, 10, 8), 64, 0, 0, false, false,
+                              kInit + 64 * reg)});
+  h.run_until_done();
+  return h.checker.failures == failures;
+}
+
+bool wait_for(Harness &h, unsigned limit, const std::function<bool()> &done) {
+  for (unsigned k = 0; k < limit; k++) {
+    if (done()) return true;
+    h.step();
+  }
+  return done();
+}
+
+// Memory idle is not valid in the two cycles after a store's commit, so the
+// wait for it starts later
+bool wait_idle(Harness &h, const std::function<bool()> &outstanding) {
+  for (unsigned k = 0; k < 3; k++) h.step();
+  return wait_for(h, kExpireWait, [&]() { return h.mem_idle() && outstanding(); });
+}
+
+struct LateWrites {
+  unsigned id   = 0;  // quarantined AWID
+  unsigned owed = 0;  // B responses it owes
+  uint64_t base = 0;
+
+  bool answers(unsigned bid, uint64_t addr) const {
+    uint64_t first = Bench::physical(base);
+    return bid == id && addr >= first && addr < first + 2 * kBlock;
+  }
+};
+
+// Two overlapping vse64.v go out on one AWID, whose B responses the
+// interconnect holds until the watchdog has quarantined it and memory idle
+// is high
+bool quarantine_writes(Harness &h, LateWrites &late) {
+  uint64_t failures = h.checker.failures;
+  late.base         = kLateWrites + 128 * h.rng.below(16);
+  uint64_t    block = Bench::physical(late.base);
+  struct Aw {
+    unsigned id;
+    uint64_t addr;
+  };
+  std::vector<Aw> writes;
+  h.on_write_address = [&](unsigned id, uint64_t addr, unsigned) { writes.push_back({id, addr}); };
+  h.hold_b_blocks.insert(block);
+  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, kWriteLimit);
+  h.program.push_back({make(store(64, 8, 10), 64, 0, 4, false, false, late.base)});
+  h.program.push_back({make(store(64, 9, 10), 64, 0, 4, false, false, late.base + 8)});
+  h.run_until_done();
+  bool expired = wait_for(h, kExpireWait, [&]() { return h.ras_irq(); });
+  bool idle    = wait_idle(h, [&]() { return h.idle(); });
+  h.on_write_address = nullptr;
+
+  h.checker.expect(expired, h.cycle(), "no interrupt for the write time-out");
+  h.checker.expect(idle, h.cycle(), "memory idle low with only the quarantined writes outstanding");
+  h.checker.expect(writes.size() >= 2, h.cycle(),
+                   std::to_string(writes.size()) + " writes for the two stores");
+  if (writes.size() < 2) return false;
+  late.id   = writes[0].id;
+  late.owed = unsigned(writes.size());
+  h.checker.expect(covers_block(writes[0].addr, 0, block), h.cycle(),
+                   "first write at " + hex(writes[0].addr) + ", expected " + hex(block));
+  for (const Aw &write : writes)
+    h.checker.expect(write.id == late.id, h.cycle(),
+                     "overlapping write to " + hex(write.addr) + " on AWID " +
+                         std::to_string(write.id) + ", expected " + std::to_string(late.id));
+  h.checker.expect(h.held_b(late.id) == late.owed && h.withheld_writes() == late.owed, h.cycle(),
+                   "B responses not held for every write");
+
+  uint32_t timeouts    = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_WR_TIMEOUT));
+  uint32_t log_status  = h.apb_read(NCV_RAS_LOG_STATUS_OFFSET);
+  uint32_t log_loc     = h.apb_read(NCV_RAS_LOG_LOC_OFFSET);
+  uint32_t quarantined = h.apb_read(NCV_RAS_QUARANTINED_OFFSET);
+  std::printf("%u writes on AWID %u from %s: WR_TIMEOUT %u, log %03x loc %u, QUARANTINED %u\n",
+              late.owed, late.id, hex(writes[0].addr).c_str(), timeouts, log_status, log_loc,
+              quarantined);
+  unsigned logged = (log_status & NCV_RAS_LOG_CLASS_MASK) >> NCV_RAS_LOG_CLASS_SHIFT;
+  h.checker.expect(timeouts >= 1 && timeouts <= late.owed, h.cycle(),
+                   "WR_TIMEOUT " + std::to_string(timeouts) + " for one expired AWID");
+  h.checker.expect((log_status & NCV_RAS_LOG_VALID) && logged == NCV_RAS_CLASS_WR_TIMEOUT &&
+                       log_loc == late.id,
+                   h.cycle(), "log " + hex(log_status) + " loc " + std::to_string(log_loc) +
+                                  ", expected WR_TIMEOUT on the AWID");
+  h.checker.expect(quarantined == 1, h.cycle(),
+                   "QUARANTINED " + std::to_string(quarantined) + " before the reset, expected 1");
+  h.checker.expect(h.mem_idle(), h.cycle(), "memory idle low before the unit reset");
+  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, NCV_RAS_WDOG_LIMIT_RESET);
+  return h.checker.failures == failures;
+}
+
+// The first late B is offered from the first cycle of a unit reset of
+// cycles cycles. It must wait for BREADY and then count as LATE_RSP,
+// leaving the ID quarantined for the second one.
+void reset_with_late_b(Harness &h, const LateWrites &late, unsigned cycles) {
+  ChannelWatch watch;
+  h.on_b_channel = [&](bool valid, bool ready, unsigned) { watch.sample(valid, ready); };
+  h.release_b(late.id, 1);
+  uint64_t before = h.b_responses;
+  watch.in_reset  = true;
+  h.reset(cycles, false);
+  watch.in_reset = false;
+  h.checker.expect(h.b_responses == before, h.cycle(), "B response taken during the unit reset");
+  // A unit reset clears the RAS block, whose enables are set again
+  h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, NCV_RAS_CLASS_MASK);
+  uint32_t quarantined = h.apb_read(NCV_RAS_QUARANTINED_OFFSET);
+  wait_for(h, kTakeWait, [&]() { return h.b_responses > before; });
+  h.on_b_channel = nullptr;
+  std::string what = std::to_string(cycles) + "-cycle unit reset";
+  watch.check(h, cycles, what + ", first late B");
+  h.checker.expect(h.b_responses == before + 1, h.cycle(), what + ": first late B never taken");
+  h.checker.expect(quarantined == 1, h.cycle(),
+                   what + ": QUARANTINED " + std::to_string(quarantined) +
+                       " after the reset, expected 1");
+  expect_late(h, read_late(h), 1, 1, what + ", after the first late B");
+}
+
+void late_b_round(Harness &h, unsigned cycles) {
+  std::printf("-- unit reset of %u cycles\n", cycles);
+  LateWrites late;
+  bool       ready = start_round(h) && quarantine_writes(h, late);
+  h.hold_b_blocks.clear();
+  if (!ready) {
+    h.open_b(late.id);
+    return;
+  }
+  reset_with_late_b(h, late, cycles);
+
+  // The other late B responses
+  uint64_t before = h.b_responses;
+  unsigned rest   = late.owed - 1;
+  h.release_b(late.id, rest);
+  wait_for(h, kTakeWait * rest, [&]() { return h.b_responses == before + rest; });
+  std::string what = std::to_string(cycles) + "-cycle unit reset";
+  h.checker.expect(h.b_responses == before + rest, h.cycle(), what + ": late B never taken");
+  expect_late(h, read_late(h), late.owed, 0, what + ", after every late B");
+  check_ras(h, {{{NCV_RAS_CLASS_LATE_RSP, late.owed}}, NCV_RAS_CLASS_LATE_RSP, late.id, true},
+            what + ", RAS block after every late B");
+  h.open_b(late.id);
+  h.final_checks();
+}
+
+}  // namespace
+
+// Two writes on one AWID expire with their B responses held. The first
+// late B is offered from the first cycle of a unit reset (rst_ni alone) of
+// 3 to 6 cycles and the second after it. Neither may be taken before
+// BREADY rises, both count as LATE_RSP and nothing as UNEXP_RSP, and the
+// AWID stays quarantined until the second. The unit reset clears the RAS
+// block but not the quarantine, so the WR_TIMEOUT count and log are gone
+// afterwards.
+bool test_late_b_unit_reset(Harness &h) {
+  h.pages.map(kData, kDataPhys, kDataBytes, PAGE_4K);
+  h.pages.map(kInit, kInit, kInitBytes, PAGE_4K);
+  h.preload(kData, random_bytes(h.rng, kDataBytes));
+  for (unsigned cycles : kResetLengths) {
+    late_b_round(h, cycles);
+    if (h.checker.failures > kMostFailures) break;
+  }
+  return !h.checker.failed();
+}
+
+// As above with the second late B held back. After the reset the host
+// stores v1, zero since the reset cleared the register file, to X and
+// loads X into v2. The store must take an AWID other than the quarantined
+// one. The interconnect returns the old B 10 cycles after the new AW and
+// the new B 30 cycles later, answers reads in 10 cycles and applies write
+// data only with its B. The load must wait for the new B and return the
+// zeros, memory idle must stay low until that B, and the old B counts as
+// LATE_RSP.
+bool test_late_b_unit_reset_reuse(Harness &h) {
+  h.pages.map(kData, kDataPhys, kDataBytes, PAGE_4K);
+  h.pages.map(kInit, kInit, kInitBytes, PAGE_4K);
+  h.pages.map(kDump, kDump, kDumpBytes, PAGE_4K);
+  h.preload(kData, random_bytes(h.rng, kDataBytes));
+  h.writes_at_b     = true;
+  h.axi.min_latency = kReadLatency;
+  h.axi.max_latency = kReadLatency;
+  for (unsigned cycles : kResetLengths) {
+    std::printf("-- unit reset of %u cycles\n", cycles);
+    std::string what = std::to_string(cycles) + "-cycle unit reset";
+    LateWrites  late;
+    bool        ready = start_round(h) && quarantine_writes(h, late);
+    h.hold_b_blocks.clear();
+    if (!ready) {
+      h.open_b(late.id);
+      continue;
+    }
+    reset_with_late_b(h, late, cycles);
+
+    // Store and load of X
+    uint64_t x     = kLateReuse + 128 * h.rng.below(32);
+    uint64_t block = Bench::physical(x);
+    h.preload(x, std::vector<uint8_t>(kBlock, kOldByte));
+    h.preload(kLateDump, std::vector<uint8_t>(64, kDumpByte));
+    h.checker.expect(h.wait_ready(200), h.cycle(), "dispatch ready after the unit reset");
+    size_t store_index = h.program.size();
+    h.program.push_back({make(store(64, 1, 10), 64, 0, 4, false, false, x)});
+    h.program.push_back({make(load(64, 2, 10), 64, 0, 4, false, false, x)});
+    h.program.push_back({make(store_whole(2, 10, 1), 64, 0, 0, false, false, kLateDump)});
+
+    // Events, checked as they happen because the load's wrong data, if any,
+    // fails every byte of the dump afterwards
+    bool     new_aw       = false;
+    unsigned new_id       = 0;
+    uint64_t aw_cycle     = 0;
+    uint64_t commit_cycle = 0;
+    uint64_t old_b_cycle  = 0;
+    uint64_t new_b_cycle  = 0;
+    uint64_t load_ar      = 0;
+    uint64_t idle_cycle   = 0;
+    bool     old_released = false;
+    bool     new_released = false;
+    h.on_write_address = [&](unsigned id, uint64_t addr, unsigned len) {
+      if (new_aw || !covers_block(addr, len, block)) return;
+      new_aw   = true;
+      new_id   = id;
+      aw_cycle = h.cycle();
+      h.hold_b(id);
+      h.checker.expect(id != late.id, h.cycle(),
+                       what + ": store to X sent on the quarantined AWID " + std::to_string(id));
+    };
+    h.on_write_response = [&](unsigned id, uint64_t addr, unsigned) {
+      if (late.answers(id, addr)) old_b_cycle = h.cycle();
+      if (covers_block(addr, 0, block)) new_b_cycle = h.cycle();
+    };
+    h.on_read_address = [&](unsigned, uint64_t addr, unsigned len) {
+      if (load_ar || !covers_block(addr, len, block)) return;
+      load_ar = h.cycle();
+      h.checker.expect(new_b_cycle != 0, h.cycle(),
+                       what + ": load of X read before the store's own B response");
+    };
+    h.after_commit = [&](size_t prog, const ncv::Completion &) {
+      if (prog == store_index) commit_cycle = h.cycle();
+    };
+    h.on_sample = [&]() {
+      if (new_aw && !old_released && h.cycle() >= aw_cycle + kOldBDelay)
+        old_released = h.release_b(late.id, late.owed - 1) == late.owed - 1;
+      // Later writes on either ID, the dump among them, are not held
+      if (new_aw && !new_released && h.cycle() >= aw_cycle + kNewBDelay) {
+        new_released = h.release_b(new_id, 1) == 1;
+        h.open_b(new_id);
+        h.open_b(late.id);
+      }
+      if (commit_cycle && h.cycle() >= commit_cycle + 2 && !new_b_cycle && !idle_cycle &&
+          h.mem_idle()) {
+        idle_cycle = h.cycle();
+        h.checker.fail(h.cycle(), what + ": memory idle high before the store's own B response");
+      }
+    };
+    h.run_until_done();
+    bool idle = wait_idle(h, [&]() { return h.idle(); });
+    h.on_write_address  = nullptr;
+    h.on_write_response = nullptr;
+    h.on_read_address   = nullptr;
+    h.after_commit      = nullptr;
+    h.on_sample         = nullptr;
+
+    std::printf("store committed at %llu, AW on %u at %llu, old B at %llu, new B at %llu, load AR "
+                "at %llu, memory idle at %llu\n",
+                (unsigned long long)commit_cycle, new_id, (unsigned long long)aw_cycle,
+                (unsigned long long)old_b_cycle, (unsigned long long)new_b_cycle,
+                (unsigned long long)load_ar, (unsigned long long)idle_cycle);
+    h.checker.expect(idle, h.cycle(), what + ": memory never idle after the store and load");
+    h.checker.expect(new_aw && load_ar, h.cycle(), what + ": no write or no read of X");
+    h.checker.expect(old_b_cycle && new_b_cycle && old_b_cycle < new_b_cycle, h.cycle(),
+                     what + ": old and new B responses not both taken in that order");
+
+    // v2 against the model, through its dump
+    unsigned differ = 0;
+    for (unsigned k = 0; k < 64; k++) {
+      uint8_t seen     = h.phys.read8(kLateDump + k);
+      uint8_t expected = h.model.byte(2, k);
+      if (seen != expected && differ++ < 4)
+        h.checker.fail(h.cycle(), what + ": v2 byte " + std::to_string(k) + " loaded " +
+                                      hex(seen) + ", expected " + hex(expected));
+    }
+    std::printf("v2: %u of 64 bytes differ from the model\n", differ);
+    expect_late(h, read_late(h), late.owed, 0, what + ", after the old B");
+    check_ras(h, {{{NCV_RAS_CLASS_LATE_RSP, late.owed}}, NCV_RAS_CLASS_LATE_RSP, late.id, true},
+              what + ", RAS block after the store and load");
+    h.open_b(late.id);
+    h.open_b(new_id);
+    h.final_checks();
+    if (h.checker.failed()) break;
+  }
+  return !h.checker.failed();
+}
+
+// A load whose reads are lost expires, traps with a load access fault and
+// runs again on other ARIDs. The lost reads are then answered from the
+// first cycle of a unit reset of 3 to 6 cycles. No beat may be taken before
+// RREADY rises, each burst counts one LATE_RSP and nothing UNEXP_RSP, and
+// the quarantine ends with the last burst.
+bool test_late_r_unit_reset(Harness &h) {
+  h.pages.map(kData, kDataPhys, kDataBytes, PAGE_4K);
+  h.pages.map(kInit, kInit, kInitBytes, PAGE_4K);
+  h.pages.map(kDump, kDump, kDumpBytes, PAGE_4K);
+  h.preload(kData, random_bytes(h.rng, kDataBytes));
+  for (unsigned cycles : kResetLengths) {
+    std::printf("-- unit reset of %u cycles\n", cycles);
+    std::string what = std::to_string(cycles) + "-cycle unit reset";
+    uint64_t failures = h.checker.failures;
+    h.phys.lost_blocks.clear();
+    if (!start_round(h)) continue;
+    h.traps.clear();
+
+    // Lost reads of a 128-byte load
+    uint64_t base = kLateReads + 128 * h.rng.below(16);
+    for (uint64_t offset = 0; offset < 128; offset += kBlock)
+      h.phys.lost_blocks.insert(Bench::physical(base + offset));
+    std::vector<unsigned> lost;
+    h.on_read_address = [&](unsigned id, uint64_t addr, unsigned) {
+      if (h.traps.empty() && addr >= Bench::physical(base) && addr < Bench::physical(base + 128))
+        lost.push_back(id);
+    };
+    h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, kReadLimit);
+    size_t load_index = h.program.size();
+    h.program.push_back({make(load(64, 8, 10), 64, 1, 16, false, false, base)});
+    h.program.push_back({make(store_whole(8, 10, 2), 64, 0, 0, false, false, kLateDump)});
+    h.run_until_done();
+    bool idle = wait_idle(h, [&]() { return h.reads_outstanding() == lost.size(); });
+    h.on_read_address = nullptr;
+
+    bool fault = h.traps.size() == 1 && h.traps[0].prog == load_index &&
+                 h.traps[0].cause == ncv::CAUSE_LOAD_ACCESS && h.traps[0].vstart == 0;
+    h.checker.expect(fault, h.cycle(),
+                     what + ": no load access fault at element 0 for the lost reads");
+    h.checker.expect(!lost.empty() && idle, h.cycle(),
+                     what + ": memory idle low with only the lost reads outstanding");
+    uint32_t timeouts    = h.apb_read(NCV_RAS_COUNT_OFFSET(NCV_RAS_CLASS_RD_TIMEOUT));
+    uint32_t quarantined = h.apb_read(NCV_RAS_QUARANTINED_OFFSET);
+    std::printf("%zu lost reads: RD_TIMEOUT %u, QUARANTINED %u\n", lost.size(), timeouts,
+                quarantined);
+    h.checker.expect(timeouts == lost.size() && quarantined == lost.size(), h.cycle(),
+                     what + ": RD_TIMEOUT " + std::to_string(timeouts) + " and QUARANTINED " +
+                         std::to_string(quarantined) + " for " + std::to_string(lost.size()) +
+                         " lost reads");
+    h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, NCV_RAS_WDOG_LIMIT_RESET);
+    if (h.checker.failures != failures) continue;
+
+    // Late beats from the first cycle of the reset
+    ChannelWatch watch;
+    unsigned     first_id = 0;
+    bool         first    = false;
+    h.on_r_channel = [&](bool valid, bool ready, unsigned id, bool last) {
+      watch.sample(valid, ready);
+      if (valid && ready && last && !first) {
+        first    = true;
+        first_id = id;
+      }
+    };
+    h.release_lost_reads();
+    uint64_t beats = h.r_beats;
+    watch.in_reset = true;
+    h.reset(cycles, false);
+    watch.in_reset = false;
+    h.checker.expect(h.r_beats == beats, h.cycle(), what + ": R beat taken during the unit reset");
+    h.apb_write(NCV_RAS_IRQ_ENABLE_OFFSET, NCV_RAS_CLASS_MASK);
+    wait_for(h, kTakeWait + 16 * unsigned(lost.size()),
+             [&]() { return h.reads_outstanding() == 0; });
+    h.on_r_channel = nullptr;
+    watch.check(h, cycles, what + ", first late R beat");
+    h.checker.expect(h.reads_outstanding() == 0, h.cycle(), what + ": late R beats never taken");
+    uint32_t owed = uint32_t(lost.size());
+    expect_late(h, read_late(h), owed, 0, what + ", after the late R");
+    check_ras(h, {{{NCV_RAS_CLASS_LATE_RSP, owed}}, NCV_RAS_CLASS_LATE_RSP, first_id, owed > 1},
+              what + ", RAS block after the late R");
+    h.final_checks();
+    if (h.checker.failures > kMostFailures) break;
+  }
   return !h.checker.failed();
 }
 
