@@ -78,6 +78,7 @@ struct Harness::ReadTxn {
   unsigned sent        = 0;
   uint64_t ready_cycle = 0;
   bool     lost        = false;
+  int      hold        = -1;  // rule of read_holds, or -1
 };
 
 struct Harness::WriteTxn {
@@ -1115,6 +1116,57 @@ void Harness::axi_drive() {
   top_->b_resp_i  = b_resp_;
 }
 
+// ----------------------------------------------------------------------------
+// Held reads
+// ----------------------------------------------------------------------------
+
+size_t Harness::hold_read(const ReadHold &rule) {
+  read_holds.push_back(rule);
+  return read_holds.size() - 1;
+}
+
+// The data is offered from the next cycle on, behind any read answered
+// earlier, so the bursts keep their beat order and RLAST
+void Harness::release_read(size_t rule) {
+  read_holds[rule].released = true;
+  for (auto &entry : reads_)
+    if (entry.second->hold == int(rule) && entry.second->ready_cycle > cycle_) {
+      entry.second->ready_cycle   = cycle_;
+      read_holds[rule].answer_cycle = cycle_;
+    }
+}
+
+unsigned Harness::reads_held() const {
+  unsigned count = 0;
+  for (auto &entry : reads_)
+    if (entry.second->hold >= 0 && entry.second->ready_cycle > cycle_) count++;
+  return count;
+}
+
+void Harness::apply_read_holds(ReadTxn &txn) {
+  uint64_t first = txn.addr & ~uint64_t(kBeat - 1);
+  uint64_t last  = first + uint64_t(kBeat) * (txn.len + 1) - 1;
+  for (size_t k = 0; k < read_holds.size(); k++) {
+    ReadHold &rule = read_holds[k];
+    bool covers = rule.paddr ? *rule.paddr <= last && *rule.paddr + rule.bytes > first : true;
+    bool on_id  = rule.arid ? *rule.arid == txn.id : true;
+    if (rule.released || !covers || !on_id || (!rule.paddr && !rule.arid)) continue;
+    rule.matched++;
+    if (rule.occurrence != 0 && rule.matched != rule.occurrence) continue;
+    rule.taken++;
+    rule.id       = txn.id;
+    rule.addr     = txn.addr;
+    rule.len      = txn.len;
+    rule.ar_cycle = cycle_;
+    txn.hold      = int(k);
+    if (rule.release_cycle) txn.ready_cycle = std::max(rule.release_cycle, cycle_ + 1);
+    else if (rule.delay) txn.ready_cycle = cycle_ + rule.delay;
+    else txn.ready_cycle = UINT64_MAX;
+    if (txn.ready_cycle != UINT64_MAX) rule.answer_cycle = txn.ready_cycle;
+    return;
+  }
+}
+
 void Harness::apply_write_beat(uint64_t address, const uint8_t *data, const uint8_t *strobe) {
   for (unsigned k = 0; k < kBeat; k++) {
     if (!strobe[k]) continue;
@@ -1172,6 +1224,7 @@ void Harness::axi_update() {
     txn->addr    = top_->ar_addr_o;
     txn->len     = top_->ar_len_o;
     txn->ready_cycle = cycle_ + latency;
+    if (read_latency) txn->ready_cycle = cycle_ + read_latency(txn->id, txn->addr, txn->len);
     if (on_read_address) on_read_address(txn->id, txn->addr, txn->len);
     uint64_t start = txn->addr & ~uint64_t(kBeat - 1);
     uint64_t end   = start + uint64_t(kBeat) * (txn->len + 1) - 1;
@@ -1192,6 +1245,7 @@ void Harness::axi_update() {
       txn->lost        = false;
       txn->ready_cycle = cycle_ + axi.lost_release;
     }
+    apply_read_holds(*txn);
     reads_[txn->id] = std::move(txn);
     reads_peak      = std::max(reads_peak, unsigned(reads_.size()));
   }
@@ -1202,6 +1256,13 @@ void Harness::axi_update() {
     txn.sent++;
     r_beats++;
     last_r_cycle = cycle_;
+    if (on_read_beat)
+      on_read_beat(txn.id, (txn.addr & ~uint64_t(kBeat - 1)) + uint64_t(kBeat) * (txn.sent - 1),
+                   txn.sent > txn.len);
+    if (txn.sent > txn.len && txn.hold >= 0) {
+      read_holds[size_t(txn.hold)].rlast_cycle = cycle_;
+      read_holds[size_t(txn.hold)].answered++;
+    }
     if (txn.sent > txn.len) reads_.erase(r_id_);
     r_active_ = false;
   }

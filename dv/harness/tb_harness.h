@@ -72,6 +72,37 @@ struct HostConfig {
 };
 
 // ----------------------------------------------------------------------------
+// Reads held by a directed test
+// ----------------------------------------------------------------------------
+
+// Picks reads by the bytes their burst overlaps (paddr and the bytes above
+// it), or by ARID, and holds back their response while every other read
+// keeps the configured latency. Occurrence
+// counts the matching ARs from 1, and 0 takes every one until the release.
+// A held read answers at release_cycle, else delay cycles after its AR, else
+// when the test calls release_read().
+struct ReadHold {
+  std::optional<uint64_t> paddr;
+  uint64_t                bytes         = 1;
+  std::optional<unsigned> arid;
+  unsigned                occurrence    = 1;
+  uint64_t                release_cycle = 0;
+  uint64_t                delay         = 0;
+
+  // Filled in by the AXI model for the last read taken
+  unsigned matched      = 0;
+  unsigned taken        = 0;
+  unsigned id           = 0;
+  uint64_t addr         = 0;
+  unsigned len          = 0;
+  uint64_t ar_cycle     = 0;
+  uint64_t answer_cycle = 0;  // first cycle its data may be offered
+  uint64_t rlast_cycle  = 0;  // RLAST of the last read answered
+  unsigned answered     = 0;
+  bool     released     = false;
+};
+
+// ----------------------------------------------------------------------------
 // Completion seen at the ports
 // ----------------------------------------------------------------------------
 
@@ -270,6 +301,16 @@ class Harness {
   // Most read IDs outstanding at the AXI port since the last clear
   unsigned reads_peak = 0;
 
+  // Held reads, and the latency of every other read when read_latency is set
+  std::vector<ReadHold> read_holds;
+  size_t                hold_read(const ReadHold &rule);
+  void                  release_read(size_t rule);
+  unsigned              reads_held() const;
+  std::function<unsigned(unsigned id, uint64_t addr, unsigned len)> read_latency;
+
+  // R handshakes as the AXI model takes them, with the address of the beat
+  std::function<void(unsigned id, uint64_t beat, bool last)> on_read_beat;
+
   // Expected traps and trims of committed program instructions, in order
   struct Trap {
     size_t   prog    = 0;
@@ -297,6 +338,7 @@ class Harness {
   void mmu_update();
   void host_drive();
   void check_reset_outputs();
+  void apply_read_holds(ReadTxn &txn);
 
   int64_t  on_completion(const RtlCompletion &completion);
   void     check_completion_fields(const Record &record, const RtlCompletion &completion);

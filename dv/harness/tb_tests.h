@@ -64,6 +64,13 @@ bool test_mem_faults_forms(Harness &h);
 bool test_fault_first_gather(Harness &h);
 bool test_reset_traffic_stores(Harness &h);
 bool test_poison_store_forms(Harness &h);
+bool test_row_reuse_held(Harness &h);
+bool test_row_reuse_inactive_segment_strided(Harness &h);
+bool test_row_reuse_inactive_segment_unit(Harness &h);
+bool test_row_reuse_inactive_unit_strided(Harness &h);
+bool test_row_reuse_inactive_strided_strided(Harness &h);
+bool test_row_reuse_inactive_strided_unit(Harness &h);
+bool test_row_reuse_random(Harness &h);
 
 // Conversion, extension and RAS register tests of tb_tests_cov.cpp
 bool test_fp_special(Harness &h);

@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
 #include <map>
 #include <set>
 #include <string>
@@ -1019,6 +1020,519 @@ bool test_poison_store_forms(Harness &h) {
   h.step();
   h.final_checks();
   return !h.checker.failed();
+}
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Load buffer rows and reads still owed
+// ----------------------------------------------------------------------------
+
+constexpr uint32_t kRowWatchdog = 0xffff;  // ticks, far above every hold
+constexpr unsigned kRowLatency  = 40;
+constexpr uint64_t kRowOlder    = kData + 0x2000;
+constexpr uint64_t kRowYounger  = kData + 0x4000;
+constexpr uint64_t kRowStore    = kData + 0xa000;
+constexpr uint64_t kRowMasks    = kCaseMasks;
+constexpr uint64_t kBeat        = 32;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+uint32_t vid(unsigned vd) { return opv(0x14, MVV, vd, 0, 0x11); }
+uint32_t vmsgtu_vi(unsigned vd, unsigned vs2, unsigned imm) { return opv(0x1e, IVI, vd, vs2, imm); }
+
+// Physical 32-byte blocks of [vaddr, vaddr + bytes)
+std::set<uint64_t> blocks_of(Harness &h, uint64_t vaddr, uint64_t bytes) {
+  std::set<uint64_t> blocks;
+  for (uint64_t byte = vaddr; byte < vaddr + bytes; byte++)
+    blocks.insert(physical(h, byte) & ~uint64_t(kBeat - 1));
+  return blocks;
+}
+
+// Fixed 40-cycle memory without backpressure, prompt host and MMU
+void row_setup(Harness &h) {
+  memory_map(h);
+  fill_memory(h);
+  h.axi.fixed         = true;
+  h.axi.fixed_latency = kRowLatency;
+  h.host.dispatch_gap = 0.0;
+  h.host.cmpl_ready   = 1.0;
+  h.mmu.min_latency   = 1;
+  h.mmu.max_latency   = 1;
+  h.mmu.req_ready     = 1.0;
+  h.max_cycles        = 100000;
+}
+
+// The program is handed over only once the limit is written, so the unit is
+// idle until then
+bool row_start(Harness &h, const std::vector<ProgramEntry> &program) {
+  h.reset(8, true);
+  bool ready = h.wait_ready(200);
+  h.checker.expect(ready, h.cycle(), "dispatch ready after reset");
+  h.apb_write(NCV_RAS_WDOG_LIMIT_OFFSET, kRowWatchdog);
+  h.program = program;
+  return ready;
+}
+
+// A load writes its register group from read data, so it is reported only
+// after the beat of every block holding an active byte. Each load's blocks
+// are checked against the R beats once its completion is seen, so a report
+// ahead of its data fails at once, before any later symptom.
+struct ReportWatch {
+  struct Load {
+    size_t             prog = 0;
+    std::set<uint64_t> blocks;
+    std::string        name;
+    bool               checked = false;
+  };
+  std::map<uint64_t, std::vector<uint64_t>> beats;
+  std::vector<Load>                          loads;
+
+  void attach(Harness &h) {
+    h.on_read_beat = [this, &h](unsigned, uint64_t beat, bool) { beats[beat].push_back(h.cycle()); };
+  }
+
+  void add(size_t prog, const std::set<uint64_t> &blocks, const std::string &name) {
+    loads.push_back({prog, blocks, name, false});
+  }
+
+  void poll(Harness &h) {
+    for (Load &load : loads) {
+      if (load.checked || h.cmpl_cycles.size() <= load.prog || !h.cmpl_cycles[load.prog]) continue;
+      load.checked        = true;
+      uint64_t reported   = h.cmpl_cycles[load.prog];
+      uint64_t dispatched = h.dispatch_cycles[load.prog];
+      unsigned missing    = 0;
+      uint64_t first      = 0;
+      for (uint64_t block : load.blocks) {
+        auto it   = beats.find(block);
+        bool seen = false;
+        if (it != beats.end())
+          for (uint64_t cycle : it->second) seen = seen || (cycle >= dispatched && cycle < reported);
+        if (!seen && !missing++) first = block;
+      }
+      h.checker.expect(missing == 0, reported,
+                       load.name + " reported at cycle " + std::to_string(reported) + " before " +
+                           std::to_string(missing) + " of its " +
+                           std::to_string(load.blocks.size()) +
+                           " active blocks had a beat, the first at " + hex(first));
+    }
+  }
+
+  void expect_all_reported(Harness &h) {
+    for (const Load &load : loads)
+      h.checker.expect(load.checked, h.cycle(), load.name + " never reported");
+  }
+};
+
+// Prints each read as a rule takes it and each RLAST of a held read, as they
+// happen, because a design assertion ends the run
+struct HoldLog {
+  std::vector<std::pair<unsigned, unsigned>> seen;  // taken and answered per rule
+
+  void poll(Harness &h) {
+    seen.resize(h.read_holds.size());
+    for (size_t k = 0; k < h.read_holds.size(); k++) {
+      const ReadHold &rule = h.read_holds[k];
+      if (rule.taken > seen[k].first)
+        std::printf("cycle %llu: hold %zu takes ARID %u addr %s len %u\n",
+                    (unsigned long long)rule.ar_cycle, k, rule.id, hex(rule.addr).c_str(), rule.len);
+      if (rule.answered > seen[k].second)
+        std::printf("cycle %llu: hold %zu RLAST\n", (unsigned long long)rule.rlast_cycle, k);
+      seen[k] = {rule.taken, rule.answered};
+    }
+  }
+};
+
+// Bytes at store against the bytes that the test put at source, element by
+// element, through the bus memory and not the model
+unsigned compare_copy(Harness &h, uint64_t store, uint64_t source, uint64_t stride,
+                      unsigned elements, unsigned bytes, const std::string &name) {
+  unsigned wrong = 0;
+  for (unsigned e = 0; e < elements; e++) {
+    bool same = true;
+    for (unsigned k = 0; k < bytes; k++)
+      same = same && h.phys.read8(physical(h, store + bytes * e + k)) ==
+                         h.phys.read8(physical(h, source + stride * e + k));
+    if (!same && wrong++ < 4)
+      h.checker.fail(h.cycle(), name + " element " + std::to_string(e) + " stored from " +
+                                    hex(store + bytes * e) + " differs from memory at " +
+                                    hex(source + stride * e));
+  }
+  h.checker.expect(wrong == 0, h.cycle(),
+                   name + ": " + std::to_string(wrong) + " of " + std::to_string(elements) +
+                       " stored elements differ from memory");
+  return wrong;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Held read of an older load across the reuse of its rows
+// ----------------------------------------------------------------------------
+
+// vlseg2e32.v with its first 32-byte block masked off (L1) is held while a
+// vlse64.v at LMUL 8 with 64 single-beat reads (L2) fills the load buffer.
+// L2's read of element 60 is held as well. L1 is answered 200 cycles after
+// that read's AR, and the element 200 cycles before the end of the hold of
+// 600. L2 must not be reported before its element arrives, and the vse64.v
+// of its group must store the memory at b + 128 i.
+bool test_row_reuse_held(Harness &h) {
+  constexpr unsigned kElement        = 60;
+  constexpr uint64_t kStride         = 128;
+  constexpr uint64_t kOlderRelease   = 200;  // after the element's AR
+  constexpr uint64_t kOlderDeadline  = 400;  // after L1's AR, for an element AR that waits on L1
+  constexpr uint64_t kElementRelease = 600;  // after the element's AR
+  row_setup(h);
+  const uint64_t a = kRowOlder;
+  const uint64_t b = kRowYounger;
+  const uint64_t c = kRowStore;
+
+  std::vector<ProgramEntry> program;
+  program.push_back({make(vid(1), 32, 0, 16)});
+  program.push_back({make(vmsgtu_vi(0, 1, 3), 32, 0, 16)});
+  const size_t older = program.size();
+  program.push_back({make(load(32, 8, 10, UNIT, 0, false, 2), 32, 0, 16, false, false, a)});
+  const size_t younger = program.size();
+  program.push_back({make(load(64, 16, 10, STRIDED, 2), 64, 3, 64, false, false, b, kStride)});
+  program.push_back({make(store(64, 16, 10), 64, 3, 64, false, false, c)});
+  program.push_back({make(store_whole(8, 10, 2), 64, 0, 0, false, false, kDump)});
+
+  ReadHold older_hold;
+  older_hold.paddr      = physical(h, a);
+  older_hold.bytes      = 128;
+  older_hold.occurrence = 0;
+  const size_t older_rule = h.hold_read(older_hold);
+  ReadHold element_hold;
+  element_hold.paddr       = physical(h, b + kStride * kElement);
+  element_hold.bytes       = 8;
+  const size_t element_rule = h.hold_read(element_hold);
+
+  // Segments 4 to 15 are active, in blocks 1 to 3 of L1
+  ReportWatch watch;
+  watch.attach(h);
+  watch.add(older, blocks_of(h, a + 32, 96), "vlseg2e32.v (L1)");
+  std::set<uint64_t> younger_blocks;
+  for (unsigned e = 0; e < 64; e++)
+    for (uint64_t block : blocks_of(h, b + kStride * e, 8)) younger_blocks.insert(block);
+  watch.add(younger, younger_blocks, "vlse64.v (L2)");
+
+  uint64_t younger_first_ar = 0;
+  h.on_read_address = [&](unsigned, uint64_t addr, unsigned) {
+    if (!younger_first_ar && younger_blocks.count(addr & ~uint64_t(kBeat - 1)))
+      younger_first_ar = h.cycle();
+  };
+  HoldLog holds;
+  bool element_checked = false;
+  h.on_sample = [&]() {
+    const ReadHold &l1      = h.read_holds[older_rule];
+    const ReadHold &element = h.read_holds[element_rule];
+    if (l1.taken && !l1.released &&
+        ((element.taken && h.cycle() >= element.ar_cycle + kOlderRelease) ||
+         h.cycle() >= l1.ar_cycle + kOlderDeadline)) {
+      std::printf("cycle %llu: L1 read answered\n", (unsigned long long)h.cycle());
+      h.release_read(older_rule);
+    }
+    if (element.taken && !element.released && h.cycle() >= element.ar_cycle + kElementRelease) {
+      std::printf("cycle %llu: element %u read answered\n", (unsigned long long)h.cycle(), kElement);
+      h.release_read(element_rule);
+    }
+    if (!element_checked && h.cmpl_cycles.size() > younger && h.cmpl_cycles[younger]) {
+      element_checked   = true;
+      uint64_t reported = h.cmpl_cycles[younger];
+      h.checker.expect(element.answered && element.rlast_cycle < reported, reported,
+                       "vlse64.v (L2) reported at cycle " + std::to_string(reported) +
+                           " while its element " + std::to_string(kElement) + " read (ARID " +
+                           std::to_string(element.id) + ", AR at cycle " +
+                           std::to_string(element.ar_cycle) + ") is still owed");
+    }
+    watch.poll(h);
+    holds.poll(h);
+  };
+
+  if (!row_start(h, program)) return false;
+  h.run_until_done();
+  h.final_checks();
+  watch.poll(h);
+  watch.expect_all_reported(h);
+
+  const ReadHold &l1      = h.read_holds[older_rule];
+  const ReadHold &element = h.read_holds[element_rule];
+  uint64_t        origin  = l1.ar_cycle;
+  auto            at      = [origin](uint64_t cycle) { return (long long)(cycle - origin); };
+  std::printf("from L1's AR: L1 ARID %u ARLEN %u, L2 ARs from %lld, element %u AR at %lld, "
+              "L1 RLAST at %lld, L1 reported at %lld, L2 reported at %lld, element RLAST at %lld\n",
+              l1.id, l1.len, at(younger_first_ar), kElement, at(element.ar_cycle),
+              at(l1.rlast_cycle), at(h.cmpl_cycles[older]), at(h.cmpl_cycles[younger]),
+              at(element.rlast_cycle));
+  h.checker.expect(l1.taken >= 1 && l1.answered == l1.taken, h.cycle(),
+                   "L1's reads were not all held and answered");
+  h.checker.expect(element.taken == 1 && element.answered == 1, h.cycle(),
+                   "element " + std::to_string(kElement) + " read not held and answered once");
+  compare_copy(h, c, b, kStride, 64, 8, "vse64.v of vlse64.v");
+  return !h.checker.failed();
+}
+
+// ----------------------------------------------------------------------------
+// Held read of an inactive block across the reuse of its row
+// ----------------------------------------------------------------------------
+
+namespace {
+
+enum class RowOlder { Segment, Unit, Strided };
+
+struct RowCase {
+  RowOlder    older           = RowOlder::Segment;
+  bool        strided_younger = false;
+  unsigned    inactive        = 0;  // leading inactive elements or segments
+  bool        late            = false;
+  std::string name;
+};
+
+// Each older load covers 256 bytes, two lines of 128, with a block at the
+// start of the first line inactive, and takes eight rows of the load
+// buffer after the one of the mask load. The younger loads take the other
+// 55 rows, and their 57th beat is the first that can take a row of the
+// older load. With late set, the read of that beat is answered after 400
+// cycles, so it is still owed when the older load's read returns,
+// otherwise every younger read has its data by then.
+const RowCase kRowCases[] = {
+    {RowOlder::Segment, true, 4, false, "vlseg2e32.v, first block inactive, vlse64.v"},
+    {RowOlder::Segment, false, 4, true, "vlseg2e32.v, first block inactive, vle64.v answered late"},
+    {RowOlder::Unit, true, 12, true, "vle64.v, first three blocks inactive, vlse64.v answered late"},
+    {RowOlder::Strided, true, 8, false, "vlse32.v, first block inactive, vlse64.v"},
+    {RowOlder::Strided, false, 8, true, "vlse32.v, first block inactive, vle64.v answered late"},
+};
+
+// Unit-stride younger loads by LMUL and vl, after a vlse64.v of 56
+// single-beat reads (the first entry): four single-beat loads, one of which
+// can take a freed row, and two more groups. A vle64.v waits for all of its
+// rows, so a four-beat burst would never take a single freed row.
+const std::pair<int, unsigned> kRowUnitLoads[] = {
+    {3, 56}, {0, 4}, {0, 4}, {0, 4}, {0, 4}, {3, 64}, {3, 64},
+};
+
+}  // namespace
+
+// The older load is masked so that its leading elements, and at random
+// later ones, are inactive: a vlseg2e32.v at LMUL 2, a vle64.v at LMUL 4 or
+// a vlse32.v at LMUL 4 with a stride of 4 bytes. Every read of it is held
+// until the younger loads have asked for 68 more beats, enough to take
+// every row of the load buffer, or for 300 cycles when they stop short of
+// that. The younger loads, three vlse64.v at LMUL 8 or the vle64.v of
+// kRowUnitLoads, are each stored and compared with memory.
+bool test_row_reuse_inactive(Harness &h, unsigned which) {
+  constexpr unsigned kReleaseBeats    = 68;
+  constexpr uint64_t kReleaseDeadline = 300;
+  constexpr unsigned kWrapBeat        = 57;
+  constexpr unsigned kLateLatency     = 400;
+  const RowCase     &rows             = kRowCases[which];
+  row_setup(h);
+  std::printf("%s\n", rows.name.c_str());
+
+  // Leading elements off, the rest on with probability 0.7 and the last on
+  const unsigned older_vl = rows.older == RowOlder::Strided ? 64 : 32;
+  const unsigned element  = rows.older == RowOlder::Strided ? 4 : 8;
+  std::vector<uint8_t> mask(8, 0);
+  for (unsigned e = rows.inactive; e < older_vl; e++)
+    if (h.rng.chance(0.7)) mask[e / 8] |= uint8_t(1u << (e % 8));
+  mask[(older_vl - 1) / 8] |= uint8_t(1u << ((older_vl - 1) % 8));
+  mask[rows.inactive / 8] |= uint8_t(1u << (rows.inactive % 8));
+  h.preload(kRowMasks, mask);
+
+  const uint64_t a = kRowOlder;
+  std::vector<ProgramEntry> program;
+  program.push_back({make(load(8, 0, 10, UNIT, kLumopMask), 8, 0, 64, false, false, kRowMasks)});
+  const size_t older = program.size();
+  switch (rows.older) {
+    case RowOlder::Segment:
+      program.push_back({make(load(32, 8, 10, UNIT, 0, false, 2), 32, 1, older_vl, false, false, a)});
+      break;
+    case RowOlder::Unit:
+      program.push_back({make(load(64, 8, 10, UNIT, 0, false), 64, 2, older_vl, false, false, a)});
+      break;
+    case RowOlder::Strided:
+      program.push_back({make(load(32, 8, 10, STRIDED, 11, false), 32, 2, older_vl, false, false, a,
+                              element)});
+      break;
+  }
+  std::set<uint64_t> older_blocks;
+  for (unsigned e = 0; e < older_vl; e++)
+    if (mask[e / 8] >> (e % 8) & 1)
+      for (uint64_t block : blocks_of(h, a + element * e, element)) older_blocks.insert(block);
+  ReportWatch watch;
+  watch.attach(h);
+  watch.add(older, older_blocks, "older load");
+
+  // Younger loads, each followed by its store
+  struct Copy {
+    uint64_t source;
+    uint64_t stride;
+    uint64_t store;
+    unsigned elements;
+  };
+  std::vector<Copy>  copies;
+  std::set<uint64_t> younger_blocks;
+  unsigned           count  = rows.strided_younger ? 3 : unsigned(std::size(kRowUnitLoads));
+  uint64_t           source = kRowYounger;
+  uint64_t           target = kRowStore;
+  for (unsigned k = 0; k < count; k++) {
+    int  lmul = rows.strided_younger ? 3 : kRowUnitLoads[k].first;
+    Copy copy;
+    copy.stride    = rows.strided_younger || k == 0 ? 128 : 8;
+    copy.elements  = rows.strided_younger ? 64 : kRowUnitLoads[k].second;
+    copy.source    = source;
+    copy.store     = target;
+    source        += rows.strided_younger || k == 0 ? 0x2000 : 8 * copy.elements;
+    target        += 8 * copy.elements;
+    unsigned group = k % 2 ? 24 : 16;
+    std::set<uint64_t> blocks;
+    for (unsigned e = 0; e < copy.elements; e++)
+      for (uint64_t block : blocks_of(h, copy.source + copy.stride * e, 8)) blocks.insert(block);
+    watch.add(program.size(), blocks, "younger load " + std::to_string(k));
+    younger_blocks.insert(blocks.begin(), blocks.end());
+    if (rows.strided_younger || k == 0)
+      program.push_back({make(load(64, group, 10, STRIDED, 11), 64, lmul, copy.elements, false,
+                              false, copy.source, copy.stride)});
+    else
+      program.push_back({make(load(64, group, 10), 64, lmul, copy.elements, false, false, copy.source)});
+    program.push_back({make(store(64, group, 10), 64, lmul, copy.elements, false, false, copy.store)});
+    copies.push_back(copy);
+  }
+  program.push_back({make(store_whole(8, 10, 4), 64, 0, 0, false, false, kDump)});
+
+  ReadHold hold;
+  hold.paddr      = physical(h, a);
+  hold.bytes      = uint64_t(element) * older_vl;
+  hold.occurrence = 0;
+  const size_t rule = h.hold_read(hold);
+  unsigned younger_asked = 0;
+  h.read_latency = [&](unsigned, uint64_t addr, unsigned len) {
+    if (!younger_blocks.count(addr & ~uint64_t(kBeat - 1))) return kRowLatency;
+    unsigned first = younger_asked + 1;
+    younger_asked += len + 1;
+    bool late = rows.late && first <= kWrapBeat && younger_asked >= kWrapBeat;
+    return late ? kLateLatency : kRowLatency;
+  };
+
+  const uint64_t inactive      = physical(h, a);
+  bool           inactive_read = false;
+  unsigned       younger_beats = 0;
+  HoldLog        holds;
+  h.on_read_address = [&](unsigned, uint64_t addr, unsigned len) {
+    uint64_t first = addr & ~uint64_t(kBeat - 1);
+    uint64_t last  = first + uint64_t(kBeat) * len;
+    if (inactive >= first && inactive <= last) inactive_read = true;
+    const ReadHold &older_rule = h.read_holds[rule];
+    if (older_rule.taken && !older_rule.released && younger_blocks.count(first))
+      younger_beats += len + 1;
+  };
+  h.on_sample = [&]() {
+    const ReadHold &older_rule = h.read_holds[rule];
+    if (older_rule.taken && !older_rule.released &&
+        (younger_beats >= kReleaseBeats || h.cycle() >= older_rule.ar_cycle + kReleaseDeadline)) {
+      std::printf("cycle %llu: older reads answered, %u younger beats asked for since the first\n",
+                  (unsigned long long)h.cycle(), younger_beats);
+      h.release_read(rule);
+    }
+    watch.poll(h);
+    holds.poll(h);
+  };
+
+  if (!row_start(h, program)) return false;
+  h.run_until_done();
+  h.final_checks();
+  watch.poll(h);
+  watch.expect_all_reported(h);
+
+  // A design that reads no inactive block cannot reach the fault on this
+  // path, which is reported but is no failure
+  const ReadHold &older_rule = h.read_holds[rule];
+  std::printf("%u older reads held, inactive block %s, released after %u younger beats\n",
+              older_rule.taken, inactive_read ? "read" : "never read", younger_beats);
+  h.checker.expect(older_rule.taken >= 1 && older_rule.answered == older_rule.taken, h.cycle(),
+                   "older reads not all held and answered");
+  for (unsigned k = 0; k < copies.size(); k++)
+    compare_copy(h, copies[k].store, copies[k].source, copies[k].stride, copies[k].elements, 8,
+                 "younger load " + std::to_string(k));
+  return !h.checker.failed();
+}
+
+bool test_row_reuse_inactive_segment_strided(Harness &h) { return test_row_reuse_inactive(h, 0); }
+bool test_row_reuse_inactive_segment_unit(Harness &h) { return test_row_reuse_inactive(h, 1); }
+bool test_row_reuse_inactive_unit_strided(Harness &h) { return test_row_reuse_inactive(h, 2); }
+bool test_row_reuse_inactive_strided_strided(Harness &h) { return test_row_reuse_inactive(h, 3); }
+bool test_row_reuse_inactive_strided_unit(Harness &h) { return test_row_reuse_inactive(h, 4); }
+
+// ----------------------------------------------------------------------------
+// Row reuse under random read latency
+// ----------------------------------------------------------------------------
+
+// Masked unit-stride, strided and segment loads, gathers and stores, with
+// unit-stride segment and strided loads drawn most often. The mask table
+// has runs of clear bytes, so that whole 32-byte blocks of a load are
+// inactive, and every read is answered 20 to 300 cycles after its AR, a
+// third of them after 150 or more.
+bool test_row_reuse_random(Harness &h) {
+  constexpr unsigned kAccesses = 400;
+  matrix_setup(h);
+  std::vector<uint8_t> masks(4096);
+  for (size_t k = 0; k < masks.size(); k += 4) {
+    uint64_t kind = h.rng.below(10);
+    for (size_t b = k; b < k + 4; b++)
+      masks[b] = kind < 4 ? 0x00 : kind < 6 ? 0xff : uint8_t(h.rng.next());
+  }
+  h.preload(kMaskTable, masks);
+  h.axi.ar_ready = 1.0;
+  h.read_latency = [&h](unsigned, uint64_t, unsigned) {
+    return unsigned(h.rng.chance(0.3) ? h.rng.range(150, 300) : h.rng.range(20, 80));
+  };
+
+  // Each form in turn once, then by weight
+  static const MemForm kForms[] = {
+      {false, UNIT, 0, 2, 0},      {false, STRIDED, 0, 1, 0},   {false, UNIT, 0, 1, 0},
+      {false, STRIDED, 0, 2, 0},   {false, INDEX_ORD, 0, 1, 0}, {false, INDEX_UNORD, 0, 1, 0},
+      {true, UNIT, 0, 1, 0},       {true, STRIDED, 0, 1, 0},
+  };
+  static const unsigned kWeights[] = {30, 25, 12, 10, 5, 5, 7, 6};
+  constexpr unsigned    kFormCount = sizeof kForms / sizeof kForms[0];
+  auto draw = [&h](unsigned k) {
+    if (k < kFormCount) return k;
+    uint64_t pick = h.rng.below(100);
+    unsigned form = 0;
+    while (pick >= kWeights[form]) pick -= kWeights[form++];
+    return form;
+  };
+  DumpArea dump;
+  unsigned count = 0;
+  for (unsigned k = 0; k < kAccesses; k++) {
+    for (unsigned attempt = 0; attempt < 50; attempt++) {
+      MemForm form = kForms[draw(k)];
+      form.eew     = 8u << h.rng.below(4);
+      if (form.nf > 1) form.nf = unsigned(h.rng.range(2, 4));
+      Shape shape;
+      shape.lmul = int(h.rng.range(0, 6)) - 3;
+      int sew    = pick_sew(h.rng, form, shape.lmul);
+      if (sew < 0) continue;
+      shape.sew    = unsigned(sew);
+      shape.masked = !form.store || h.rng.chance(0.5);
+      shape.vta    = h.rng.chance(0.5);
+      shape.vma    = h.rng.chance(0.5);
+      if (push_form(h, dump, form, shape)) {
+        count++;
+        break;
+      }
+    }
+  }
+  std::printf("%u accesses\n", count);
+  h.checker.expect(count == kAccesses, 0, "no legal access drawn for some forms");
+  return finish_forms(h, {"unit-stride load", "unit-stride segment load", "strided load",
+                          "strided segment load", "ordered indexed load", "unordered indexed load",
+                          "unit-stride store", "strided store"});
 }
 
 }  // namespace tb
