@@ -1472,24 +1472,80 @@ bool test_row_reuse_inactive_strided_unit(Harness &h) { return test_row_reuse_in
 // Row reuse under random read latency
 // ----------------------------------------------------------------------------
 
+namespace {
+
+// One access of the form on a group at v8, v16 or v24, with its mask load,
+// the index clamp of a gather and one whole-group store of its
+// destination. Strided loads use narrow elements at LMUL 1/2 to 2, so that
+// they read many single beats into few physical registers, and several
+// loads can be in flight while one read is held.
+bool push_row_access(Harness &h, MemForm form, uint64_t &dump) {
+  Rng &rng      = h.rng;
+  bool narrow   = form.mop == STRIDED && !form.store;
+  form.eew      = narrow ? 8u << rng.below(2) : 8u << rng.below(4);
+  if (form.nf > 1) form.nf = unsigned(rng.range(2, 4));
+  int lmul      = narrow ? int(rng.range(0, 2)) - 1 : int(rng.range(0, 4)) - 1;
+  int sew       = pick_sew(rng, form, lmul);
+  if (sew < 0) return false;
+  bool     indexed = is_indexed(form.mop);
+  unsigned reg     = 8 * unsigned(rng.range(1, 3));
+  unsigned index   = 8 * unsigned(rng.range(1, 3));
+  if (indexed && index == reg) return false;
+  bool     vm    = form.store && rng.chance(0.5);
+  unsigned field = indexed ? index : form.mop == STRIDED ? 11 : 0;
+  uint32_t insn  = form.store ? store(form.eew, reg, 10, form.mop, field, vm, form.nf)
+                              : load(form.eew, reg, 10, form.mop, field, vm, form.nf);
+  ncv::Request r = make(insn, unsigned(sew), lmul, 0, rng.chance(0.5), rng.chance(0.5));
+  ncv::Decoded d = ncv::decode(r.insn, r.vtype);
+  const ncv::Operand &data = form.store ? d.src3 : d.dst;
+  if (!d.legal || data.regs * d.nf > 8 || (indexed && d.src2.regs > 8)) return false;
+  unsigned vlmax = ncv::vlmax(r.vtype);
+  r.vl           = rng.chance(narrow ? 0.6 : 0.3) ? vlmax : rng.range(1, vlmax);
+  r.rs2 = form.mop == STRIDED ? uint64_t(pick_stride(rng, d.nf * data.eew / 8, r.vl)) : 0;
+  r.rs1 = (rng.chance(0.25) ? kHuge : kData) + 0x7000 + rng.below(0x2000);
+  if (rng.chance(0.75)) r.rs1 &= ~uint64_t(std::max(1u, data.eew / 8) - 1);
+
+  if (!vm)
+    h.program.push_back({make(load(8, 0, 10, UNIT, kLumopMask), 8, 3, 512, false, false,
+                              kMaskTable + 64 * rng.below(63))});
+  if (indexed) {
+    uint64_t     clamp   = d.src2.eew == 8 ? 0xff : 0x3ff8;
+    ncv::Request masking = make(opv(0x09, IVX, d.src2.reg, d.src2.reg, 12), d.src2.eew,
+                                d.src2.emul, 0, false, false, clamp);
+    masking.vl = ncv::vlmax(masking.vtype);
+    h.program.push_back({masking});
+  }
+  h.program.push_back({r});
+  if (!form.store) {
+    h.checker.expect(dump + 512 <= kDump + kDumpBytes, 0, "register dump area exhausted");
+    h.program.push_back({make(store_whole(reg, 10, 8), 64, 0, 0, false, false, dump)});
+    dump += 512;
+  }
+  return true;
+}
+
+}  // namespace
+
 // Masked unit-stride, strided and segment loads, gathers and stores, with
 // unit-stride segment and strided loads drawn most often. The mask table
-// has runs of clear bytes, so that whole 32-byte blocks of a load are
-// inactive, and every read is answered 20 to 300 cycles after its AR, a
-// third of them after 150 or more.
+// has runs of clear bytes, the first eight bytes of each mask among them,
+// so that whole 32-byte blocks of a load are inactive. Each read is
+// answered 20 to 40 cycles after its AR, or one in twenty 250 to 300.
 bool test_row_reuse_random(Harness &h) {
   constexpr unsigned kAccesses = 400;
   matrix_setup(h);
   std::vector<uint8_t> masks(4096);
   for (size_t k = 0; k < masks.size(); k += 4) {
-    uint64_t kind = h.rng.below(10);
+    uint64_t kind = k % 64 < 8 ? h.rng.below(2) * 4 : h.rng.below(10);
     for (size_t b = k; b < k + 4; b++)
       masks[b] = kind < 4 ? 0x00 : kind < 6 ? 0xff : uint8_t(h.rng.next());
   }
   h.preload(kMaskTable, masks);
-  h.axi.ar_ready = 1.0;
+  h.axi.ar_ready       = 1.0;
+  h.host.dispatch_gap  = 0.05;
+  h.host.cmpl_ready    = 1.0;
   h.read_latency = [&h](unsigned, uint64_t, unsigned) {
-    return unsigned(h.rng.chance(0.3) ? h.rng.range(150, 300) : h.rng.range(20, 80));
+    return unsigned(h.rng.chance(0.05) ? h.rng.range(250, 300) : h.rng.range(20, 40));
   };
 
   // Each form in turn once, then by weight
@@ -1507,27 +1563,18 @@ bool test_row_reuse_random(Harness &h) {
     while (pick >= kWeights[form]) pick -= kWeights[form++];
     return form;
   };
-  DumpArea dump;
   unsigned count = 0;
-  for (unsigned k = 0; k < kAccesses; k++) {
-    for (unsigned attempt = 0; attempt < 50; attempt++) {
-      MemForm form = kForms[draw(k)];
-      form.eew     = 8u << h.rng.below(4);
-      if (form.nf > 1) form.nf = unsigned(h.rng.range(2, 4));
-      Shape shape;
-      shape.lmul = int(h.rng.range(0, 6)) - 3;
-      int sew    = pick_sew(h.rng, form, shape.lmul);
-      if (sew < 0) continue;
-      shape.sew    = unsigned(sew);
-      shape.masked = !form.store || h.rng.chance(0.5);
-      shape.vta    = h.rng.chance(0.5);
-      shape.vma    = h.rng.chance(0.5);
-      if (push_form(h, dump, form, shape)) {
+  uint64_t dump  = kDump;
+  for (unsigned k = 0; k < kAccesses; k++)
+    for (unsigned attempt = 0; attempt < 50; attempt++)
+      if (push_row_access(h, kForms[draw(k)], dump)) {
         count++;
         break;
       }
-    }
-  }
+
+  // Loads read the 1 GiB page and stores write the 4 KiB pages, so that no
+  // load waits for an older store's B response
+  separate_loads(h);
   std::printf("%u accesses\n", count);
   h.checker.expect(count == kAccesses, 0, "no legal access drawn for some forms");
   return finish_forms(h, {"unit-stride load", "unit-stride segment load", "strided load",
