@@ -36,6 +36,19 @@ The following table lists the failing tests and the reason for each.
        returns the old bytes.
    * - ``late_b_unit_reset_reuse_w_hold_s2``
      - As ``late_b_unit_reset_reuse``, with AW ahead of W.
+   * - ``row_reuse_held``
+     - A masked-off leading row of a segment load goes back to the load
+       buffer while its read is owed. The vlse64.v that takes it is reported
+       before its own element 60 read is answered and stores the segment
+       load's first block, and the late beat fires ``a_deliver_pending``.
+   * - ``row_reuse_inactive_segment_strided``
+     - Same fault. The older segment load's held beat arrives on a row that
+       a younger vlse64.v has taken and filled, and fires
+       ``a_deliver_pending``.
+   * - ``row_reuse_inactive_segment_unit``
+     - Same fault. A single-beat vle64.v takes the freed row, is reported
+       before its own read is answered with the segment load's bytes, and
+       its late beat fires ``a_deliver_pending``.
 
 2 Features not yet verified
 ===========================
