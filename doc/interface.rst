@@ -55,6 +55,11 @@ configuration is supported.
      - ``ncv_apb_req_t``, ``ncv_apb_rsp_t``
      - APB slave (section 9)
 
+A store buffer beat is 256 bits, half a vector register. A store with
+vstart < vl takes two beats for each register of its source group, whatever
+vl, so 32, 16 and 8 stores at LMUL 1, 2 and 4 fit in the buffer while the
+write channels stall. At most eight of the stores held can be masked.
+
 3 Ports
 =======
 
@@ -265,8 +270,9 @@ after the 35th rising edge of ``clk_i`` that follows the release of
 Every instruction that survives to completion is reported exactly once, in
 program order, so the host matches each completion to its oldest unreported
 surviving instruction. The ROB index in the completion is the entry the
-instruction occupied. Indices are given in rename order, modulo 32, and after
-a kill the sequence continues from the oldest discarded entry.
+instruction occupied. Indices are given in rename order, modulo 32, and the
+first instruction after a reset takes index 0. After a kill the sequence
+continues from the oldest discarded entry.
 
 The unit decodes and checks every instruction. An illegal instruction
 completes with cause 2 and has no other effect. The legality rules are those
@@ -312,7 +318,11 @@ cause 19 at the lowest active element that has a byte in that word. A
 fault-only-first load does the same at any element and does not trim vl. A
 poisoned index or mask word is handled as a fault at its element, as above.
 A store that traps at element or segment i writes every field of the
-segments below i and no byte of segment i or above.
+segments below i and no byte of segment i or above. Its bursts that entered
+the store address queue before the trap was found are still sent, with
+strobes only for bytes below segment i. After a poisoned data word these are
+all its bursts, and after an address fault those translated ahead of the
+faulting one.
 
 5 Commit, kill and resolve
 ==========================
@@ -323,10 +333,14 @@ segments below i and no byte of segment i or above.
 The host has four branch tags. On the first vector instruction after it
 predicts one or more branches, it sets the bit of each of their tags in the
 dispatch tag set. The unit stores the one rename snapshot taken before that
-instruction in every checkpoint named. The host reuses a tag only after it has
-resolved or killed it. It commits an instruction only once it has resolved
-every tag that the instruction carried, in an earlier cycle or in the cycle
-of the commit, and it never kills a tag whose instruction it has committed.
+instruction in every checkpoint named. It cannot tell which of these
+branches is older, so a kill of one of their tags frees the checkpoints of
+all of them (section 5.2). A host that still holds one of those branches
+sets its tag again on the next instruction it dispatches, or a later kill of
+that tag has no effect. The host reuses a tag only after it has resolved or
+killed it. It commits an instruction only once it has resolved every tag
+that the instruction carried, in an earlier cycle or in the cycle of the
+commit, and it never kills a tag whose instruction it has committed.
 
 5.2 Operations
 --------------
@@ -348,7 +362,7 @@ The following table gives the effect of each host operation.
      - ``kill_valid_i``, ``kill_tag_i``
      - Discards the instruction that opened tag T and every younger
        instruction, restores the rename map from checkpoint T and frees
-       checkpoint T and every younger checkpoint.
+       every checkpoint opened by that instruction or a younger one.
    * - Kill all
      - ``kill_valid_i``, ``kill_all_i``
      - Discards every uncommitted instruction and frees every checkpoint.
@@ -506,9 +520,10 @@ error.
 =============
 
 The unit translates through a 16-entry micro-TLB. A miss sends a request to
-the host MMU on a valid-ready interface. Up to two misses are outstanding, one
-per slot. Responses return on ``mmu_rsp_valid_i`` without backpressure, in any
-order, each naming its slot.
+the host MMU on a valid-ready interface. A request stays valid and unchanged
+until it is taken, also across a kill or a TLB flush. Up to two misses are
+outstanding, one per slot. Responses return on ``mmu_rsp_valid_i`` without
+backpressure, in any order, each naming its slot.
 
 .. list-table:: MMU request (``ncv_mmu_req_t``)
    :header-rows: 1
@@ -617,19 +632,24 @@ DECERR cannot be precise, because the store has committed. It is logged in the
 RAS block and raises the interrupt if enabled.
 
 Every outstanding ID is aged by the watchdog. Its limit is an APB register.
-An expired read faults its element as a load access fault if the instruction
-is still live. An expired write is logged with its address, and the loads it
-held are released. Either way the ID is quarantined, and only its late
-responses free it. A read ID returns to the pool with its RLAST beat, and a
-write ID with the last of the B responses it still owes. A response whose ID
-is free is dropped and counted as unexpected.
-A response for an ID that is draining after a kill is dropped and frees the
-ID.
+An expired read of a live load faults its element as a load access fault,
+and an expired read whose load was killed is not reported. An expired write
+is logged with its address, and the loads it held are released. In every
+case the ID is quarantined, and only its late responses free it. A read ID
+returns to the pool with its RLAST beat, and a write ID with the last of the
+B responses it still owes. A response for an ID that is draining after a
+kill is dropped and frees the ID.
+
+The interconnect must not return RID 48 to 63 or BID 16 to 63, because AXI4
+lets a slave answer only IDs it received. The unit's behaviour for them is
+not defined. A response on any other free ID is dropped and counted as
+unexpected.
 
 While an expired ID waits to be reported, BREADY (writes) or RREADY (reads)
 is held low. BREADY is held for at most 17 cycles and RREADY for at most 49
-cycles in a row, and every ID that expires is reported before its hold ends.
-Outside these holds both are high whenever the unit is out of reset.
+cycles in a row, and every expired write ID and every expired read ID of a
+live load is reported before its hold ends. Outside these holds both are
+high from their rise after reset (section 11).
 
 9 APB and RAS registers
 =======================
@@ -651,9 +671,14 @@ the log are specified in the RAS Registers specification and in the C header
 except quarantined ones, and no committed store has data still in the store
 buffer. The store buffer sees a commit one cycle after ``commit_i``, so with
 ``commit_i`` high in cycle T for a store, ``mem_idle_o`` is low from cycle
-T + 2. It stays low until the store's last write has received its B response
-or been quarantined. The host uses it for fences and before a unit-only
-reset, and must not act on it in the two cycles after it commits a store.
+T + 2. For a store that sends a write it stays low until the store's last
+write has received its B response or been quarantined. A store that sends no
+write keeps it low in cycles T + 2 to T + 4 only. Such a store has no active
+element, or it traps at its first active element with none of its bursts in
+the store address queue (section 4). A store with vl = 0 or vstart >= vl never
+enters the store buffer and leaves ``mem_idle_o`` unchanged. The host uses
+``mem_idle_o`` for fences and before a unit-only reset, and must not act on
+it in the two cycles after it commits a store.
 
 11 Reset
 ========
@@ -662,7 +687,9 @@ reset, and must not act on it in the two cycles after it commits a store.
 Its assertion is asynchronous and its release is synchronized inside the
 unit. While it is asserted every valid and ready output is low, and no port
 accepts a transfer. After release, the APB port accepts an access in the
-first cycle. Dispatch waits until the register file has been cleared.
+first cycle. BREADY rises at the second rising edge of ``clk_i`` after the
+release and RREADY at the third. Dispatch waits until the register file has
+been cleared.
 
 ``axi_rst_ni`` resets the quarantine state of the AXI IDs. It must be asserted
 together with the reset of the interconnect. A unit reset alone is allowed
@@ -709,6 +736,8 @@ resource in one cycle.
      - Section 8.2.
    * - Repeated scatter addresses
      - Written in element order on one AWID (section 8.2).
+   * - Response on RID 48 to 63 or BID 16 to 63
+     - Not allowed (section 8.3).
    * - Response for a free ID
      - Dropped and counted as unexpected.
    * - Response for a draining ID

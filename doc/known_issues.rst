@@ -424,10 +424,6 @@ of them fails a test today.
        ``doc/microarchitecture.rst`` section 9.6 are checked by the pools'
        own assertions and by unit tests with a response on another ID in
        every cycle, not by a proof.
-   * - Write time-out count
-     - The RAS registers specification does not say whether the time-out of
-       an ID that owes two writes counts one ``WR_TIMEOUT`` event or two.
-       The unit counts one in ``lost_write_chained``, which accepts either.
    * - Write data ahead of its address
      - The testbench memory holds back W beats under ``+w_after_aw`` only
        while no write address has been accepted for them, which seldom

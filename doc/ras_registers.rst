@@ -199,15 +199,17 @@ The error units are as follows.
   port therefore reports at most eight errors of a class per cycle. When
   consecutive beats or elements of one access read the same word, only the
   first read counts it.
-- Read engine. A read aborted by the watchdog counts one ``RD_TIMEOUT``. The
-  last beat of a response on a quarantined ID counts one ``LATE_RSP``, and
-  every beat on an ID that is not outstanding counts one ``UNEXP_RSP``. A
-  time-out and a response error in one cycle are both counted.
-- Write engine. A write aborted by the watchdog counts one ``WR_TIMEOUT``,
-  and each B response counts at most one of ``WR_ERR``, ``LATE_RSP`` and
-  ``UNEXP_RSP``. A time-out is reported in the first cycle without a B
-  response, so the write engine never reports two classes in one cycle.
-  BREADY is held low while a time-out waits, which bounds that wait
+- Read engine. A read aborted by the watchdog counts one ``RD_TIMEOUT`` if
+  its load is live. The expiry of a read whose load was killed counts
+  nothing, although its ID is quarantined like any other. The last beat of a
+  response on a quarantined ID counts one ``LATE_RSP``, and every beat on a
+  free ID of the pool (0 to 47) counts one ``UNEXP_RSP``. A time-out and a
+  response error in one cycle are both counted.
+- Write engine. An expired write ID counts one ``WR_TIMEOUT`` however many
+  writes it owes, and each B response counts at most one of ``WR_ERR``,
+  ``LATE_RSP`` and ``UNEXP_RSP``. A time-out is reported in the first cycle
+  without a B response, so the write engine never reports two classes in one
+  cycle. BREADY is held low while a time-out waits, which bounds that wait
   (``doc/interface.rst`` section 8.3).
 
 5 Counters, status and interrupt
@@ -257,8 +259,9 @@ The location format depends on the class, as given in the following table.
    * - ``RD_TIMEOUT`` to ``UNEXP_RSP``
      - AXI ID [5:0]
 
-``LOG_ADDR`` holds the physical address of the write for ``WR_TIMEOUT`` and
-``WR_ERR`` and is zero for the other classes.
+``LOG_ADDR`` holds the physical address of the write for ``WR_ERR``. For
+``WR_TIMEOUT`` it holds the address of the oldest of the writes that the
+expired ID owes. It is zero for the other classes.
 
 7 Requests that meet
 ====================
