@@ -38,8 +38,9 @@ there. Where no test reaches the failing case itself, the entry says so.
        could bind only one checkpoint.
      - Each dispatch carries a 4-bit checkpoint tag set and one snapshot is
        stored in every checkpoint named. Resolve frees a checkpoint, a kill
-       frees the killed and every younger checkpoint, and a tag is reused
-       only after it was resolved or killed.
+       frees every checkpoint opened by the instruction that opened the
+       killed one or by a younger instruction, and a tag is reused only
+       after it was resolved or killed.
      - ``unit-rename`` (tag kills, resolves, kill-all and dispatches that
        open several tags at once, against a model). Top-level
        ``random_spec_s1`` and ``random_spec_s2`` (wrong-path instructions

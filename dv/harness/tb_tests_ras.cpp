@@ -1295,8 +1295,8 @@ bool quarantine_writes(Harness &h, LateWrites &late) {
               late.owed, late.id, hex(writes[0].addr).c_str(), timeouts, log_status, log_loc,
               quarantined);
   unsigned logged = (log_status & NCV_RAS_LOG_CLASS_MASK) >> NCV_RAS_LOG_CLASS_SHIFT;
-  h.checker.expect(timeouts >= 1 && timeouts <= late.owed, h.cycle(),
-                   "WR_TIMEOUT " + std::to_string(timeouts) + " for one expired AWID");
+  h.checker.expect(timeouts == 1, h.cycle(),
+                   "WR_TIMEOUT " + std::to_string(timeouts) + " for one expired AWID, expected 1");
   h.checker.expect((log_status & NCV_RAS_LOG_VALID) && logged == NCV_RAS_CLASS_WR_TIMEOUT &&
                        log_loc == late.id,
                    h.cycle(), "log " + hex(log_status) + " loc " + std::to_string(log_loc) +

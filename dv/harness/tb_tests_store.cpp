@@ -292,8 +292,8 @@ bool lost_write(Harness &h, bool chained) {
               status, timeouts, log_status, log_loc, hex(log_addr).c_str(), quarantined);
   h.checker.expect(status == (1u << NCV_RAS_CLASS_WR_TIMEOUT), h.cycle(),
                    "RAS status " + hex(status) + ", expected WR_TIMEOUT alone");
-  h.checker.expect(timeouts >= 1 && timeouts <= owed, h.cycle(),
-                   "WR_TIMEOUT count " + std::to_string(timeouts));
+  h.checker.expect(timeouts == 1, h.cycle(),
+                   "WR_TIMEOUT count " + std::to_string(timeouts) + ", expected 1");
   h.checker.expect((log_status & NCV_RAS_LOG_VALID) && !(log_status & NCV_RAS_LOG_OVERFLOW) &&
                        ((log_status & NCV_RAS_LOG_CLASS_MASK) >> NCV_RAS_LOG_CLASS_SHIFT) ==
                            NCV_RAS_CLASS_WR_TIMEOUT,
