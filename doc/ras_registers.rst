@@ -58,7 +58,9 @@ gives the same map for software.
      - ``QUARANTINED``
      - RO
      - 0
-     - Number of read and write IDs in quarantine [6:0]
+     - Number of read and write IDs in quarantine [6:0]. A unit-only reset
+       leaves it unchanged, because the quarantine is reset only with the
+       interconnect.
    * - 0x020
      - ``LOG_STATUS``
      - mixed
