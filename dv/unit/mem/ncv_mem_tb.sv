@@ -477,6 +477,12 @@ module ncv_mem_tb
   int unsigned r_beats_seen;
   bit          drop_next_b;
 
+  // While hold_b is set, B responses are held back in held_b_q, and
+  // held_b_release of them are offered ahead of the others
+  bit          hold_b;
+  burst_t      held_b_q     [$];
+  int unsigned held_b_release;
+
   // A read burst with a byte in a lost block is held back and answers only
   // lost_release cycles after its AR, by then long expired
   bit          lost_block[longint unsigned];
@@ -538,6 +544,11 @@ module ncv_mem_tb
                      id: int'(axi_req.aw.id), due: 0});
       aw_seen++;
       if (aw_seen > aw_allowed) fail("AW for a store that is not committed");
+      foreach (held_b_q[i]) begin
+        if (held_b_q[i].id == int'(axi_req.aw.id)) begin
+          fail($sformatf("AW on ID %0d, which still owes a late B", held_b_q[i].id));
+        end
+      end
     end
     if (rst_n && axi_req.w_valid && axi_rsp.w_ready) begin
       if (aw_q.size() == 0) begin
@@ -574,27 +585,32 @@ module ncv_mem_tb
     end
   end
 
-  // A response stays on its channel until its ready is seen at an edge
+  // A response stays on its channel until its ready is seen at an edge,
+  // also through a unit-only reset. Ready is gated with the unit reset as
+  // at the ports of ncv_top, and the unit must drive it low in reset.
   bit r_taken;
   bit b_taken;
 
   always @(posedge clk) begin
-    r_taken = axi_rsp.r_valid && axi_req.r_ready;
-    b_taken = axi_rsp.b_valid && axi_req.b_ready;
+    r_taken = rst_n && axi_rsp.r_valid && axi_req.r_ready;
+    b_taken = rst_n && axi_rsp.b_valid && axi_req.b_ready;
+    if (axi_rst_n && !rst_n && (axi_req.r_ready || axi_req.b_ready)) begin
+      fail($sformatf("RREADY %0b BREADY %0b in a unit reset", axi_req.r_ready, axi_req.b_ready));
+    end
   end
 
   // R beats in AR order, B in W order
   always @(negedge clk) begin
-    if (!rst_n || !axi_rsp.r_valid || r_taken) begin
+    if (!axi_rst_n || !axi_rsp.r_valid || r_taken) begin
       axi_rsp.r_valid <= 1'b0;
     end
-    if (!rst_n || !axi_rsp.b_valid || b_taken) begin
+    if (!axi_rst_n || !axi_rsp.b_valid || b_taken) begin
       axi_rsp.b_valid <= 1'b0;
     end
-    if (rst_n && r_beat == 0 && late_q.size() != 0 && cycle >= late_q[0].due) begin
+    if (axi_rst_n && r_beat == 0 && late_q.size() != 0 && cycle >= late_q[0].due) begin
       ar_q.push_front(late_q.pop_front());
     end
-    if (rst_n && (!axi_rsp.r_valid || r_taken) && ar_q.size() != 0 && cycle >= ar_q[0].due) begin
+    if (axi_rst_n && (!axi_rsp.r_valid || r_taken) && ar_q.size() != 0 && cycle >= ar_q[0].due) begin
       automatic longint unsigned addr = ar_q[0].addr + longint'(32 * r_beat);
       axi_rsp.r_valid <= 1'b1;
       axi_rsp.r.id    <= AxiIdW'(ar_q[0].id);
@@ -610,12 +626,21 @@ module ncv_mem_tb
         r_beat = 0;
       end
     end
-    if (rst_n && (!axi_rsp.b_valid || b_taken) && b_q.size() != 0 && cycle >= b_q[0].due) begin
+    if (axi_rst_n && (!axi_rsp.b_valid || b_taken) && held_b_release != 0) begin
+      automatic burst_t done = held_b_q.pop_front();
+      held_b_release--;
+      axi_rsp.b_valid <= 1'b1;
+      axi_rsp.b.id    <= AxiIdW'(done.id);
+      axi_rsp.b.resp  <= AxiRespOkay;
+    end else if (axi_rst_n && (!axi_rsp.b_valid || b_taken) && b_q.size() != 0
+                 && cycle >= b_q[0].due) begin
       automatic burst_t done = b_q.pop_front();
       automatic int unsigned strobed = strobed_n.pop_front();
       repeat (strobed) byte_pend[strobed_q.pop_front()]--;
       if (drop_next_b) begin
         drop_next_b = 1'b0;
+      end else if (hold_b) begin
+        held_b_q.push_back(done);
       end else begin
         axi_rsp.b_valid <= 1'b1;
         axi_rsp.b.id    <= AxiIdW'(done.id);
@@ -2984,6 +3009,131 @@ module ncv_mem_tb
     latency = 40;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Late responses across a unit-only reset
+  // --------------------------------------------------------------------------
+
+  // Two overlapping stores share an AWID, and both B responses and the R
+  // beat of a load are held back until the IDs expire. With memory idle,
+  // the first late B and the late R beat are offered from the cycle before
+  // a unit-only reset and stay on the bus through it. No response may be
+  // taken in reset, so the IDs stay quarantined, and each late response
+  // taken after the reset is counted late and frees its ID. A store and a
+  // load sent while the second B is still held must avoid its AWID, and the
+  // load returns the stored bytes.
+  task automatic test_reset_late_rsp(int unsigned reset_cycles);
+    int              st[2];
+    int              ld;
+    int              st_new;
+    int              ld_new;
+    int unsigned     quar_before;
+    int unsigned     late_before;
+    int unsigned     unexp_before;
+    int unsigned     start;
+    longint unsigned base;
+    base         = 64'h6400_0000;
+    lost_release = 1_000_000;
+    wait_idle();
+    quar_before  = int'(quarantined);
+    late_before  = ras_count[RasLateRsp];
+    unexp_before = ras_count[RasUnexpRsp];
+
+    // Lost responses
+    hold_b = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      st[k]           = new_insn(1'b1, 3, 1, base + 64'(8 * k), 1'b0, 0);
+      insns[st[k]].vl = 4;
+      store_order.push_back(st[k]);
+      issue(st[k]);
+      wait_status(st[k]);
+      commit_store_now(st[k]);
+      insns[st[k]].used = 1'b0;
+    end
+    ld           = new_insn(1'b0, 3, 1, base + 64'h1000, 1'b0, 0);
+    insns[ld].vl = 4;
+    lost_block[(base+64'h1000)>>5] = 1'b1;
+    issue(ld);
+    wait_status(ld);
+    check_load(ld);
+    if (!insns[ld].status.exc) fail("load with a lost read did not fault");
+    insns[ld].used = 1'b0;
+    start = cycle;
+    while (int'(quarantined) != quar_before + 2 || held_b_q.size() != 2) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%0d IDs quarantined and %0d B held, expected %0d and 2", quarantined,
+                       held_b_q.size(), quar_before + 2));
+        stop_at_hang();
+      end
+    end
+    hold_b = 1'b0;
+    ras_expect[RasWrTimeout]++;
+    ras_expect[RasRdTimeout]++;
+    wait_idle();
+
+    // First late B and the late R beat offered, then the unit reset
+    @(posedge clk);
+    #1;
+    held_b_release = 1;
+    late_q[0].due  = cycle;
+    @(negedge clk);
+    #1;
+    if (!axi_rsp.b_valid || !axi_rsp.r_valid) fail("late responses not offered before the reset");
+    rst_n = 1'b0;
+    repeat (reset_cycles) @(negedge clk);
+    if (int'(quarantined) != quar_before + 2) begin
+      fail($sformatf("%0d IDs quarantined at the end of the reset, expected %0d", quarantined,
+                     quar_before + 2));
+    end
+    rst_n = 1'b1;
+
+    // Both taken after the reset, and the write ID still owes one B
+    start = cycle;
+    while (ras_count[RasLateRsp] < late_before + 2 && cycle - start < 200) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (ras_count[RasLateRsp] != late_before + 2 || int'(quarantined) != quar_before + 1) begin
+      fail($sformatf("after the reset %0d late responses and %0d IDs quarantined, expected 2 and %0d",
+                     ras_count[RasLateRsp] - late_before, quarantined, quar_before + 1));
+    end
+
+    // A new store and a load of its bytes, with the second late B returned
+    // after the store's AW
+    st_new           = new_insn(1'b1, 3, 1, base + 64'h2000, 1'b0, 0);
+    insns[st_new].vl = 4;
+    store_order.push_back(st_new);
+    issue(st_new);
+    wait_status(st_new);
+    start = aw_seen;
+    commit_store_now(st_new);
+    ld_new           = new_insn(1'b0, 3, 1, base + 64'h2000, 1'b0, 0);
+    insns[ld_new].vl = 4;
+    fork
+      issue(ld_new);
+      begin
+        while (aw_seen == start) @(posedge clk);
+        repeat (10) @(posedge clk);
+        #1;
+        held_b_release = 1;
+      end
+    join
+    wait_status(ld_new);
+    check_load(ld_new);
+    insns[st_new].used = 1'b0;
+    insns[ld_new].used = 1'b0;
+    wait_idle();
+    ras_expect[RasLateRsp] += 3;
+    if (ras_count[RasLateRsp] != late_before + 3 || ras_count[RasUnexpRsp] != unexp_before
+        || int'(quarantined) != quar_before) begin
+      fail($sformatf("%0d late and %0d unexpected responses, %0d IDs quarantined, expected 3, 0, %0d",
+                     ras_count[RasLateRsp] - late_before, ras_count[RasUnexpRsp] - unexp_before,
+                     quarantined, quar_before));
+    end
+    check_memory(base, base + 64'h2040);
+    lost_block.delete();
+    err_block.delete();
+    lost_release = 800;
+  endtask
+
   initial begin
     automatic int unsigned cycles;
     rst_n        = 1'b0;
@@ -3131,6 +3281,8 @@ module ncv_mem_tb
     test_read_expiry(16);
     $display("RESULT read_expiry lost_reads=%0d hold_edge_beats=%0d errors=%0d", lost_reads,
              hold_edge_beats, errors);
+    test_reset_late_rsp(5);
+    $display("RESULT reset_late_rsp errors=%0d", errors);
 
     for (int c = 0; c < NumRasClasses; c++) begin
       if (ras_count[c] != ras_expect[c]) begin
