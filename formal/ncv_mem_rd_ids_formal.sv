@@ -162,7 +162,8 @@ module ncv_mem_rd_ids_formal
     end
   end
 
-  // Busy and draining reads are dropped by a unit reset, quarantine is not
+  // Busy and draining reads are dropped by a unit reset, quarantine is not.
+  // A last beat in reset still frees its quarantined ID.
   always_ff @(posedge clk_i or negedge axi_rst_ni) begin
     if (!axi_rst_ni) begin
       ref_state_q  <= {NumIds{RefFree}};
@@ -173,7 +174,7 @@ module ncv_mem_rd_ids_formal
       wait_q       <= '0;
     end else if (!rst_ni) begin
       for (int i = 0; i < NumIds; i++) begin
-        if (!ref_quarantined[i]) begin
+        if (!ref_quarantined[i] || last_on[i]) begin
           ref_state_q[i] <= RefFree;
         end
       end
@@ -225,16 +226,21 @@ module ncv_mem_rd_ids_formal
 
   // Both resets in the first cycle, and the interconnect reset comes with
   // a unit reset. A unit reset alone starts only while the pool is idle,
-  // and nothing is accepted while it is asserted.
+  // and nothing is accepted while it is asserted. A beat taken at the port
+  // in the cycle before a unit reset reaches the pool in its first cycle,
+  // and none comes later in the reset, which rd_entry.sby proves for the
+  // read engine.
   assume property (@(posedge clk_i) started_q || (!rst_ni && !axi_rst_ni));
   assume property (@(posedge clk_i) axi_rst_ni || !rst_ni);
   assume property (@(posedge clk_i) rst_ni || !rst_past_q || !axi_rst_ni
                                     || !(|(ref_busy | ref_draining)));
-  assume property (@(posedge clk_i) rst_ni || (!alloc_valid_i && !r_valid_i));
+  assume property (@(posedge clk_i) rst_ni || !alloc_valid_i);
+  assume property (@(posedge clk_i) rst_ni || rst_past_q || !r_valid_i);
 
 `ifdef NCV_FORMAL_PROGRESS
   // No beat is taken while RREADY is held, except one already registered
-  // in the first cycle of the hold. Epochs and burst lengths are free.
+  // in the first cycle of the hold (rd_entry.sby). Epochs and burst lengths
+  // are free.
   assume property (@(posedge clk_i) !r_valid_i || !r_hold || !hold_past_q);
 `endif
 
@@ -330,6 +336,7 @@ module ncv_mem_rd_ids_formal
   cover property (@(posedge clk_i) rst_ni && deliver_valid && ref_beats_q[r_id_i] != '0);
   cover property (@(posedge clk_i) rst_ni && !alloc_ready && quarantined == '0);
   cover property (@(posedge clk_i) rst_ni && reset_held_quarantine_q && late);
+  cover property (@(posedge clk_i) !rst_ni && axi_rst_ni && late);
 `endif
 `else
   // Concurrent form for simulation

@@ -82,7 +82,9 @@ module ncv_mem_rd_ids_formal_tb;
       alloc_row    = 2'($urandom);
       alloc_rob_id = rob_id_t'($urandom);
 
-      r_valid      = rst_n && $urandom_range(0, 2) == 0 && !u_formal.hold_past_q;
+      // The reset lasts one cycle, in which a beat taken just before it
+      // may still arrive
+      r_valid      = $urandom_range(0, 2) == 0 && !u_formal.hold_past_q;
       r_id         = 2'($urandom);
       r_last       = $urandom_range(0, 2) == 0;
 

@@ -205,19 +205,23 @@ module ncv_mem_wr_ids_formal
   end
 
   // Resets as for the read pool. W follows its AW, and B follows its W or
-  // arrives on an AWID with nothing outstanding (a stray response).
+  // arrives on an AWID with nothing outstanding (a stray response). A B
+  // taken at the port in the cycle before a unit reset reaches the pool in
+  // its first cycle, and none comes later in the reset, which wr_entry.sby
+  // proves for the write engine.
   assume property (@(posedge clk_i) started_q || (!rst_ni && !axi_rst_ni));
   assume property (@(posedge clk_i) axi_rst_ni || !rst_ni);
   assume property (@(posedge clk_i) rst_ni || !rst_past_q || !axi_rst_ni
                                     || (idle_past_q && !issue_past_q));
-  assume property (@(posedge clk_i) rst_ni || (!issue_i && !w_done_i && !b_valid_i));
+  assume property (@(posedge clk_i) rst_ni || (!issue_i && !w_done_i));
+  assume property (@(posedge clk_i) rst_ni || rst_past_q || !b_valid_i);
   assume property (@(posedge clk_i) !issue_i || (req_valid_i && req_ok));
   assume property (@(posedge clk_i) !w_done_i || bus_aw_q[w_done_id_i] != bus_w_q[w_done_id_i]);
   assume property (@(posedge clk_i) !b_valid_i || bus_legal_b[b_id_i] || bus_aw_q[b_id_i] == '0);
 
 `ifdef NCV_FORMAL_PROGRESS
   // The write engine registers B, so no response reaches the pool in the
-  // cycle after BREADY was held. Epochs are free.
+  // cycle after BREADY was held (wr_entry.sby). Epochs are free.
   assume property (@(posedge clk_i) !b_valid_i || !hold_past_q);
 `endif
 
@@ -352,6 +356,7 @@ module ncv_mem_wr_ids_formal
   cover property (@(posedge clk_i) rst_ni && w_done_i && u_ids.quar_q[w_done_id_i]);
   cover property (@(posedge clk_i) rst_ni && |release_past_q && |u_ids.busy_q);
   cover property (@(posedge clk_i) rst_ni && reset_held_quarantine_q && late);
+  cover property (@(posedge clk_i) !rst_ni && axi_rst_ni && late);
 `endif
 `else
   // Concurrent form for simulation

@@ -94,10 +94,12 @@ module ncv_mem_wr_ids_formal_tb;
         reset_wanted = 1'b1;
       end
 
-      // B after its W, or now and then on an AWID with nothing outstanding
+      // B after its W, or now and then on an AWID with nothing outstanding.
+      // The reset lasts one cycle, in which a B taken just before it may
+      // still arrive.
       b_id = 1'($urandom);
       b_resp = 2'($urandom);
-      b_valid = rst_n && !u_formal.hold_past_q && $urandom_range(0, 3) == 0 &&
+      b_valid = !u_formal.hold_past_q && $urandom_range(0, 3) == 0 &&
           (u_formal.bus_w_q[b_id] != '0 ||
            (u_formal.bus_aw_q[b_id] == '0 && $urandom_range(0, 9) == 0));
 

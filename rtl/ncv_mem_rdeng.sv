@@ -462,6 +462,18 @@ module ncv_mem_rdeng
   ))
   else $error("R entry register lost or repeated a beat");
 
+  // A beat reaches the read IDs only from a handshake at the port, so none
+  // arrives after the first cycle of a unit reset
+  a_r_ready_reset :
+  assert property (@(posedge clk_i) disable iff (!axi_rst_ni) !rst_ni |-> !r_ready_o)
+  else $error("RREADY high in a unit reset");
+
+  a_r_none_in_reset :
+  assert property (@(posedge clk_i) disable iff (!axi_rst_ni) !rst_ni && !$past(
+      rst_ni
+  ) |-> !r_valid_q)
+  else $error("R beat reached the read IDs in a unit reset");
+
   a_r_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       r_valid_i && r_ready_o |-> 32'(r_id_i) < ReadIds)

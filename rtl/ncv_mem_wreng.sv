@@ -188,8 +188,11 @@ module ncv_mem_wreng
   assign issue    = job_valid_q && id_ok && (!aw_valid_q || aw_ready_i) && wq_ready;
   // B response register
   // The pool and the tracking see B one cycle after the bus, which keeps the
-  // response port off their update logic. It is reset with the bus, so a
-  // response taken during a unit-only reset still frees its quarantined ID.
+  // response port off their update logic. The valid flag is reset with the
+  // bus, so a response taken in the cycle before a unit-only reset still
+  // frees its quarantined ID. The register takes a response only with the
+  // BREADY it drives, which is low in a unit reset, because the quarantine
+  // keeps counting through the reset.
   logic           b_hold;
   logic           b_take;
   logic           b_valid_q;
@@ -197,8 +200,8 @@ module ncv_mem_wreng
   logic [    1:0] b_resp_q;
   logic           ids_idle;
 
-  assign b_ready_o = !b_hold;
-  assign b_take    = b_valid_i && !b_hold;
+  assign b_ready_o = rst_ni && !b_hold;
+  assign b_take    = b_valid_i && b_ready_o;
 
   always_ff @(posedge clk_i or negedge axi_rst_ni) begin
     if (!axi_rst_ni) begin
@@ -795,6 +798,27 @@ module ncv_mem_wreng
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_valid_i && b_ready_o |-> 32'(b_id_i) < WriteIds)
   else $error("BID %0d out of range", b_id_i);
+
+  // A B response reaches the pool only from a handshake at the port, which
+  // ncv_top gates with the same reset, so none arrives after the first
+  // cycle of a unit reset
+  a_b_ready_reset :
+  assert property (@(posedge clk_i) disable iff (!axi_rst_ni) !rst_ni |-> !b_ready_o)
+  else $error("BREADY high in a unit reset");
+
+  a_b_entry_taken :
+  assert property (@(posedge clk_i) disable iff (!axi_rst_ni) $past(
+      axi_rst_ni
+  ) |-> b_valid_q == $past(
+      b_valid_i && b_ready_o && rst_ni
+  ))
+  else $error("B entry register took a response without a handshake");
+
+  a_b_none_in_reset :
+  assert property (@(posedge clk_i) disable iff (!axi_rst_ni) !rst_ni && !$past(
+      rst_ni
+  ) |-> !b_valid_q)
+  else $error("B response reached the pool in a unit reset");
 
   a_job_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
