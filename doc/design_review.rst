@@ -264,11 +264,16 @@ there. Where no test reaches the failing case itself, the entry says so.
      - The quarantine state has its own reset, asserted only with the
        interconnect, so a unit reset keeps quarantined IDs out of the pool.
      - ``unit-mem`` (read and write ID pools keep quarantine across a
-       unit-only reset, the counterexample of ``axi_ids.m``).
+       unit-only reset, the counterexample of ``axi_ids.m``, and late R and B
+       responses offered through a unit-only reset). Top-level
+       ``late_b_unit_reset`` and ``late_b_unit_reset_reuse`` for writes (a late
+       B offered through the reset counts ``LATE_RSP`` after it, and the next
+       store avoids the quarantined ID) and ``late_r_unit_reset`` for reads.
        ``axi_ids.m``. ``rd_ids.sby`` and ``wr_ids.sby``
        (``a_quarantine_kept``), and their covers, which reach a unit reset
-       with quarantined IDs. Mutant rows 41 and 45 (quarantine release and
-       count).
+       with quarantined IDs. ``rd_entry.sby`` and ``wr_entry.sby`` (no
+       response reaches a pool after the first cycle of a unit reset). Mutant
+       rows 41 and 45 (quarantine release and count).
 
 2 Deviations from the architecture
 ==================================
