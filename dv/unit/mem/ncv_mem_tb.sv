@@ -482,6 +482,10 @@ module ncv_mem_tb
   bit          lost_block[longint unsigned];
   burst_t      late_q    [$];
   int unsigned lost_release;
+
+  // A read whose first block is listed here answers that many cycles after
+  // its AR, and the reads behind it pass it
+  int unsigned late_block[longint unsigned];
   int unsigned lost_reads;
 
   // The read with AR number r_hold_ar answers r_hold_cycles late, and the
@@ -524,6 +528,11 @@ module ncv_mem_tb
         ar.due = cycle + lost_release;
         late_q.push_back(ar);
         lost_reads++;
+      end else if (late_block.exists(ar.addr >> 5)) begin
+        automatic int at = 0;
+        ar.due = cycle + late_block[ar.addr>>5];
+        while (at < late_q.size() && late_q[at].due <= ar.due) at++;
+        late_q.insert(at, ar);
       end else begin
         ar_q.push_back(ar);
       end
@@ -2070,6 +2079,197 @@ module ncv_mem_tb
     r_hold_ar      = -1;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Rows of reads still owed
+  // --------------------------------------------------------------------------
+
+  // vlseg2e32.v at vl 16 with a masked-off block whose read is held, then
+  // vlse64.v at LMUL 8 and a 128-byte stride, one row per element. The
+  // strided load takes the ring's 60 free rows and waits for more. The
+  // element that would take the row of the masked-off block answers later
+  // than the held read, and the strided load must still read its own
+  // bytes. In the first form (the reported case) segments 0 to 3 are masked
+  // off and fill the first beat of the one four-beat read. In the second
+  // the load starts 96 bytes into a region, its first read (segments 0 to
+  // 3) answers at once, and segments 4 to 7 are masked off and fill the
+  // first beat of the held three-beat read.
+  task automatic test_row_return_masked(bit offset_form);
+    longint unsigned seg_base;
+    longint unsigned held_block;
+    int              seg;
+    int              strided;
+    int              young_elem;
+    seg_base          = 64'h6a00_0000 + (offset_form ? 64'd96 : 64'd0);
+    held_block        = (seg_base >> 5) + (offset_form ? 64'd1 : 64'd0);
+    young_elem        = offset_form ? 61 : 60;
+    wdog_limit        = 16'hffff;
+    latency           = 40;
+
+    seg               = new_insn(1'b0, 2, 2, seg_base, 1'b1, 0);
+    insns[seg].fields = 2;
+    insns[seg].vl     = 16;
+    insns[seg].vstart = 0;
+    insns[seg].mask   = '0;
+    for (int e = 0; e < 16; e++) begin
+      insns[seg].mask[e] = offset_form ? (e < 4 || e >= 8) : (e >= 4);
+    end
+    strided = new_insn(1'b0, 3, 8, 64'h6b00_0000, 1'b0, 0);
+    insns[strided].strided = 1'b1;
+    insns[strided].stride = 128;
+    insns[strided].vl = 64;
+    insns[strided].vstart = 0;
+
+    late_block[held_block] = 280;
+    late_block[elem_addr(strided, young_elem, 0)>>5] = 600;
+    issue(seg);
+    issue_strided(strided);
+    wait_status(seg);
+    wait_status(strided);
+    check_load(seg);
+    check_load(strided);
+    wait_idle();
+
+    late_block.delete();
+    insns[seg].used     = 1'b0;
+    insns[strided].used = 1'b0;
+    latency             = 20;
+    wdog_limit          = 16'd8;
+  endtask
+
+  // Strided or indexed load of eight 8-byte elements 128 bytes apart, one
+  // row and one single-beat read each. Element 3 waits on a TLB miss while
+  // elements 4 and 5 are sent, and then faults. As in the address unit, a
+  // strided load then takes the rows of elements 6 and 7 and sends the last
+  // as a skip, and a gather ends with a skip that takes no row.
+  task automatic issue_parked(int id);
+    lsu_insn_t hdr;
+    lsu_req_t  req;
+    lsu_req_t  parked;
+    bit        gather;
+
+    gather           = insns[id].indexed;
+    hdr              = '0;
+    hdr.rob_id       = rob_id_t'(id);
+    hdr.mop          = gather ? MopIdxUnord : MopStrided;
+    hdr.kind         = UnitNormal;
+    hdr.eew          = eew_e'(insns[id].eew);
+    hdr.vl           = vl_t'(insns[id].vl);
+    hdr.vstart       = elem_idx_t'(insns[id].vstart);
+    hdr.vta          = insns[id].vta;
+    hdr.vma          = insns[id].vma;
+    hdr.vd_read      = 1'b1;
+    hdr.nregs        = 4'(insns[id].nregs);
+    hdr.mask         = '1;
+    hdr.base_offset  = 5'(insns[id].base % 32);
+    hdr.stride_low   = gather ? 7'd0 : 7'(insns[id].stride);
+    hdr.stride_small = 1'b0;
+    for (int i = 0; i < MaxGroup; i++) begin
+      hdr.vd_preg[i]     = preg_t'(insns[id].vd_preg[i]);
+      hdr.vd_old_preg[i] = preg_t'(insns[id].vd_old_preg[i]);
+    end
+
+    insns[id].issued = 1'b1;
+    @(negedge clk);
+    wait_load_room();
+    hdr.first_row = lsu_rsp.row_tail;
+    send('{is_insn: 1'b1, insn: hdr, req: '0}, 0);
+
+    for (int e = 0; e < 8; e++) begin
+      if (gather && e == 6) break;
+      while (int'(lsu_rsp.rows_free) < 1) @(negedge clk);
+      req            = '0;
+      req.rob_id     = rob_id_t'(id);
+      req.paddr      = PaddrW'(elem_addr(id, e, 0));
+      req.row        = lsu_rsp.row_tail;
+      req.elem_first = elem_idx_t'(e);
+      req.fault_elem = elem_idx_t'(e);
+      req.offset     = gather ? 5'(elem_addr(id, e, 0)) : 5'd0;
+      if (e == 3) begin
+        parked       = req;
+        parked.paddr = '0;
+        parked.fault = 1'b1;
+        parked.cause = insns[id].fault_cause;
+        alloc_valid  = 1'b1;
+        alloc_count  = 3'd1;
+        @(negedge clk);
+        alloc_valid = 1'b0;
+      end else if (e == 6) begin
+        alloc_valid = 1'b1;
+        alloc_count = 3'd1;
+        @(negedge clk);
+        alloc_valid = 1'b0;
+      end else if (e == 7) begin
+        req.paddr = '0;
+        req.skip  = 1'b1;
+        req.last  = 1'b1;
+        send('{is_insn: 1'b0, insn: '0, req: req}, 1);
+      end else begin
+        send('{is_insn: 1'b0, insn: '0, req: req}, 1);
+      end
+      if (e == 5) send('{is_insn: 1'b0, insn: '0, req: parked}, 0);
+    end
+    if (gather) begin
+      req            = '0;
+      req.rob_id     = rob_id_t'(id);
+      req.skip       = 1'b1;
+      req.last       = 1'b1;
+      req.fault_elem = elem_idx_t'(3);
+      send('{is_insn: 1'b0, insn: '0, req: req}, 0);
+    end
+  endtask
+
+  // The reads of elements 4 and 5, past the fault, answer 300 cycles late.
+  // The vlse64.v at LMUL 8 behind the load takes every free row and then
+  // the rows of the faulting load as they come back. Its elements that would
+  // take the rows of elements 4 and 5 answer later still, and it must read
+  // its own bytes.
+  task automatic test_row_return_fault(bit gather);
+    int id;
+    int strided;
+    int young_elem;
+    wdog_limit            = 16'hffff;
+    latency               = 40;
+
+    id                    = new_insn(1'b0, 3, 1, 64'h6c00_0000, 1'b0, 0);
+    insns[id].vl          = 8;
+    insns[id].vstart      = 0;
+    insns[id].fault_burst = 0;
+    insns[id].fault_elem  = 3;
+    insns[id].fault_cause = CauseLoadPageFault;
+    if (gather) begin
+      insns[id].indexed = 1'b1;
+      for (int e = 0; e < Vlen; e++) insns[id].index[e] = 128 * e;
+    end else begin
+      insns[id].strided = 1'b1;
+      insns[id].stride  = 128;
+    end
+    strided                = new_insn(1'b0, 3, 8, 64'h6d00_0000, 1'b0, 0);
+    insns[strided].strided = 1'b1;
+    insns[strided].stride  = 128;
+    insns[strided].vl      = 64;
+    insns[strided].vstart  = 0;
+
+    // The gather takes rows for elements 0 to 5, the strided load for all 8
+    young_elem             = int'(Rows) - (gather ? 6 : 8) + 4;
+    for (int e = 4; e < 6; e++) late_block[elem_addr(id, e, 0)>>5] = 300;
+    for (int e = young_elem; e < young_elem + 2; e++) begin
+      late_block[elem_addr(strided, e, 0)>>5] = 600;
+    end
+    issue_parked(id);
+    issue_strided(strided);
+    wait_status(id);
+    wait_status(strided);
+    check_load(id);
+    check_load(strided);
+    wait_idle();
+
+    late_block.delete();
+    insns[id].used      = 1'b0;
+    insns[strided].used = 1'b0;
+    latency             = 20;
+    wdog_limit          = 16'd8;
+  endtask
+
   // Gathers stream behind each other, 64 elements of 8 bytes with indices
   // spread over 1 MiB
   task automatic test_gather_stream(int count, output int unsigned cycles);
@@ -3109,6 +3309,12 @@ module ncv_mem_tb
     $display("RESULT segment_skip_rows errors=%0d", errors);
     test_segment_gather_rows();
     $display("RESULT segment_gather_rows errors=%0d", errors);
+    test_row_return_masked(1'b0);
+    test_row_return_masked(1'b1);
+    $display("RESULT row_return_masked errors=%0d", errors);
+    test_row_return_fault(1'b0);
+    test_row_return_fault(1'b1);
+    $display("RESULT row_return_fault errors=%0d", errors);
     test_old_wait(96);
     $display("RESULT old_wait errors=%0d", errors);
     test_old_flush(24);
