@@ -906,8 +906,11 @@ contents, so a register holds the beat written in the cycle and replaces the
 read data of that row. A destination beat whose data starts at a nonzero base
 offset spans two rows, which the read-out reads in one cycle.
 
-The row states (pending, filled, in error) are registered, and the read-out
-selects from them. The registered R beat reaches the select only through its
+The row states (pending, filled, in error, skipped) are registered, and the
+read-out selects from them. A row is pending from the AR of its read until
+its beat arrives or the read expires. A skip request of a strided or
+unit-stride load marks its rows skipped, because no read will come for
+them. The registered R beat reaches the select only through its
 row, looked up by ID and compared with the one or two rows of the beat the
 read-out waits for. The byte selection and the fault search use the
 registered error state alone, so an R beat in error is selected one cycle
@@ -922,13 +925,17 @@ data runs from the buffer macro through the decode, the shift and the merge
 to the VRF write port in one cycle.
 
 Rows form a ring. The address unit allocates from the tail, and the read-out
-frees every row it has passed. A row keeps its state until it is allocated
+frees every row it has passed. It passes a row only once no read can still
+write it, because an R beat is written into the row its ID names, whichever
+load holds the row by then. A row keeps its state until it is allocated
 again, so the read-out treats a row of the head load as ready only once the
 load has taken it. The ring is kept as two counts modulo 128, rows taken and
 rows freed, whose difference is the occupancy. Each load table entry records
 the taken count at its header, so a flush returns the tail to that count of
 the oldest flushed load. A flush of the head load also returns the rows the
-head has freed, which leaves the ring empty. The free row count that the
+head has freed, which leaves the ring empty. Flushed rows go back at once,
+because the kill sets the read IDs of the flushed loads draining and their
+late beats are dropped by ID, as are those of an expired read (section 9.6). The free row count that the
 address unit reads is a registered up/down counter, stepped in every cycle by
 the rows taken and the rows freed. Only a flush loads it from the two counts.
 
@@ -980,6 +987,12 @@ recorded and their rows are filled. An element that crosses into a second
 block whose row is not the next row of the ring takes a second cycle,
 because both rows may sit in one buffer bank. The stage frees the rows below
 the last row it has read, since a later element can only share that row.
+Every row it frees has been read, and is therefore filled. Past a fault it
+reads nothing, although reads sent ahead of the fault, for pieces passed by
+a lower piece parked on a TLB miss, can still be outstanding. The last
+destination beat of a gather therefore waits until no row of the load that
+the stage has not freed is pending, because the pop frees them all. The
+check is registered, one cycle behind the row states.
 The pieces of a gather wait on the channel only while the gather two ahead of
 it, which holds the same bank, is still in the load table. Elements at or past the
 lowest fault keep the old destination as for the other forms. Because an
@@ -1023,9 +1036,25 @@ segment load never holds more rows than a plain load of the same pattern.
 Rows passed by the walk of a strided, indexed or segment load are freed in
 the next cycle, whether or not a beat leaves. The walk completes a field
 beat only after the last field of its last segment, which at EEW 8 can need
-64 rows, so rows held until the beat leaves could stop the walk for good. An inactive segment is passed in one step, which waits until the row of its
+64 rows, so rows held until the beat leaves could stop the walk for good.
+
+An inactive segment, masked off or at or past the lowest fault, is passed
+in one step without a read of its rows. The step waits until the row of its
 last piece is taken, because the walk must never pass a row that the address
-unit has not allocated.
+unit has not allocated. It also waits until every row it passes is
+quiet. A quiet row is filled, or it is not pending and no read will come
+for it. No read comes for a row marked skipped, for any row once the load's
+last request is in, or for a row at or past the fault, because the address
+unit sends no read behind a fault. The one read that follows its fault
+notice is the body of a burst with a poisoned mask bit, and the walk reaches
+the faulting element only after the clean active element below it, which
+waits for that body. A row taken but not yet requested can
+still get a read from a burst parked on a TLB miss, and a pending row can
+be the masked-off block of a burst whose other blocks are active. An active
+segment waits for the fill of every field, so the walk passes only quiet
+rows. A row returned with a read pending, or a read sent into a row that the
+read-out has returned, stops the simulation in the assertions
+``a_freed_not_owed`` and ``a_read_into_taken_row`` of ``ncv_mem_readout``.
 
 The walk derives the rows of a strided load from the header alone. A
 segment takes one row per block it touches, and the next segment shares its

@@ -169,6 +169,8 @@ module ncv_mem
   logic [             Rows-1:0]           row_pend;
   logic [             Rows-1:0]           row_fill;
   logic [             Rows-1:0]           row_err;
+  logic [             Rows-1:0]           row_skip;
+  logic                                   skip_rows;
   logic                                   deliver_valid;
   logic [             RowW-1:0]           deliver_row;
   logic                                   deliver_err;
@@ -187,6 +189,7 @@ module ncv_mem
       .req_valid_i    (ld_req && ld_req_ar && !load_wait && !gather_hold),
       .req_ready_o    (ar_req_ready),
       .req_i          (lsu_req_i.req),
+      .skip_valid_i   (skip_rows),
       .alloc_valid_i  (row_alloc_valid_i),
       .alloc_row_i    (RowW'(lsu_rsp_o.row_tail)),
       .alloc_count_i  (row_alloc_count_i),
@@ -204,6 +207,7 @@ module ncv_mem
       .row_pend_o     (row_pend),
       .row_fill_o     (row_fill),
       .row_err_o      (row_err),
+      .row_skip_o     (row_skip),
       .deliver_valid_o(deliver_valid),
       .deliver_row_o  (deliver_row),
       .deliver_err_o  (deliver_err),
@@ -228,12 +232,14 @@ module ncv_mem
       .req_valid_i    (ld_req_take),
       .req_i          (lsu_req_i.req),
       .req_hold_o     (gather_hold),
+      .skip_rows_o    (skip_rows),
       .alloc_valid_i  (row_alloc_valid_i),
       .alloc_count_i  (row_alloc_count_i),
       .lsu_rsp_o      (lsu_rsp_o),
       .row_pend_i     (row_pend),
       .row_fill_i     (row_fill),
       .row_err_i      (row_err),
+      .row_skip_i     (row_skip),
       .deliver_valid_i(deliver_valid),
       .deliver_row_i  (deliver_row),
       .deliver_err_i  (deliver_err),

@@ -41,6 +41,7 @@ module ncv_mem_ldgather
     input logic [Rows-1:0] row_pend_i,
     input logic [Rows-1:0] row_fill_i,
     input logic [Rows-1:0] row_err_i,
+    input logic [Rows-1:0] row_skip_i,
 
     // Gather pieces taken from the channel
     input logic                 record_valid_i,
@@ -61,6 +62,7 @@ module ncv_mem_ldgather
     output byte_mask_t       poison_o,
     output byte_mask_t       err_o,
     output logic       [6:0] passed_o,
+    output logic             owed_o,
     output ld_fault_t        fault_o,
 
     output ras_event_t event_o
@@ -85,6 +87,7 @@ module ncv_mem_ldgather
   logic                                       in_window;
   logic        [     5:0]                     elem_byte;
   logic                                       elem_on;
+  logic                                       past_fault;
   logic        [     6:0]                     seg_bytes;
   logic        [     3:0]                     elem_bytes_n;
   logic signed [     8:0]                     stride;
@@ -110,6 +113,10 @@ module ncv_mem_ldgather
   logic                                       seg_done;
   logic        [     6:0]                     rows_need;
   logic                                       rows_ok;
+  logic        [RowW-1:0]                     pass_base;
+  logic        [     2:0]                     pass_rows;
+  logic        [     2:0]                     pass_quiet;
+  logic                                       rows_quiet;
   logic                                       final_elem;
   logic                                       g1_valid_q;
   vl_t                                        elem_d;
@@ -198,8 +205,8 @@ module ncv_mem_ldgather
   assign in_beat = started_q && elem_q < vl_i && elem_q < beat_end;
   assign in_window = started_q && elem_q < vl_i && elem_q < window_end;
   assign elem_byte = 6'(elem_q << eew_i);
-  assign elem_on    = (!masked_i || mask_i[elem_q[ElemW-1:0]])
-                      && !(fault_valid_i && elem_q >= fault_elem_i);
+  assign past_fault = fault_valid_i && elem_q >= fault_elem_i;
+  assign elem_on = (!masked_i || mask_i[elem_q[ElemW-1:0]]) && !past_fault;
 
   // Rows and buffer halves of this step
   always_comb begin
@@ -226,16 +233,37 @@ module ncv_mem_ldgather
   // alone
   assign ready0 = row_fill_i[row0] || (!indexed_i && last_seen_i && !row_pend_i[row0]);
   assign ready1 = row_fill_i[row1] || (!indexed_i && last_seen_i && !row_pend_i[row1]);
-  // Rows past a fault are taken but never filled, so elements from the
-  // fault on only wait for their rows to be taken. The walk never passes
-  // a row that is not taken, because passed rows go back to the ring. An
-  // inactive segment is passed in one step, so it waits for the row of its
-  // last piece.
+  // Passed rows go back to the ring, so the walk never passes a row that
+  // is not taken. An inactive segment, masked off or at or past the fault,
+  // is passed in one step, so it waits for the row of its last piece.
   assign rows_need = elem_on ? 7'(piece) + 7'(spans) : 7'(last_piece);
   assign rows_ok = indexed_i || 7'(rows_alloc_i - row_q) > rows_need;
+
+  // An inactive segment passes its rows unread, and each must first be
+  // quiet, with no read outstanding or still to come. That holds once the
+  // row is filled, or once nothing is pending on it and its request was a
+  // skip, the load's last request is in, or the segment lies at or past
+  // the fault, behind which the address unit sends no read. The body of a
+  // burst with a poisoned mask bit follows its fault note, but an active
+  // element below the fault waits for that body first. A row taken but not
+  // yet requested can still get a read from a burst parked on a TLB miss.
+  // The step passes the rows below its last piece, and that one too unless
+  // the next segment starts in it.
+  assign pass_base = first_row_i + RowW'(row_q);
+
+  always_comb begin
+    for (int unsigned i = 0; i < 3; i++) begin
+      pass_rows[i] = 7'(i) < 7'(last_piece) + 7'(final_elem || !stay);
+      pass_quiet[i] = row_fill_i[pass_base+RowW'(i)]
+                      || (!row_pend_i[pass_base+RowW'(i)]
+                          && (row_skip_i[pass_base+RowW'(i)] || last_seen_i || past_fault));
+    end
+  end
+
+  assign rows_quiet = &(pass_quiet | ~pass_rows);
   assign fire = active_i && in_window && rows_ok
-                && (!elem_on || ((!indexed_i || idx_recorded)
-                                 && (!need0 || ready0) && (!need1 || ready1)));
+                && (elem_on ? ((!indexed_i || idx_recorded) && (!need0 || ready0) && (!need1 || ready1))
+                            : (indexed_i || rows_quiet));
 
   // An inactive segment is passed in one step
   assign field_done = fire && (!indexed_i || !elem_on || !idx_two_step || second_q);
@@ -312,6 +340,30 @@ module ncv_mem_ldgather
   // The count is cleared on a restart, because the read-out frees passed
   // rows in every cycle and the next load starts from none.
   assign passed_o = row_q;
+
+  // Rows taken and not passed, with a read outstanding. A gather passes
+  // only the rows it reads, so past its fault it leaves rows whose reads
+  // were sent ahead of the fault, and the load's last beat waits for them.
+  // The flag is registered to keep the row state off the read-out select.
+  // Its lag of one cycle hides no read, because no read of the load is sent
+  // once its last request is in, a read sent just before leaves an element
+  // to wait for, and a new head does not take its last beat at once.
+  logic [Rows-1:0] open_span;
+  logic [Rows-1:0] open_rows;
+  logic            owed_q;
+
+  assign open_span = {Rows{1'b1}} >> (7'(Rows) - 7'(rows_alloc_i - row_q));
+  assign open_rows = (open_span << pass_base) | (open_span >> (7'(Rows) - 7'(pass_base)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= 1'b0;
+    end else begin
+      owed_q <= restart_i || !started_q || |(open_rows & row_pend_i);
+    end
+  end
+
+  assign owed_o = owed_q;
 
   // ==========================================================================
   // Element extract

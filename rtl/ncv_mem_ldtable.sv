@@ -17,8 +17,8 @@ module ncv_mem_ldtable
     input logic clk_i,
     input logic rst_ni,
 
-    // Load headers and requests taken from the channel. Only the fault
-    // and last fields of a request are used here.
+    // Load headers and requests taken from the channel. Only the fault,
+    // skip and last fields of a request are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      hdr_valid_i,
     output logic      hdr_ready_o,
@@ -45,6 +45,7 @@ module ncv_mem_ldtable
     output logic       cur_indexed_o,
     output logic       cur_bank_o,
     output logic [1:0] record_clear_o,
+    output logic       skip_rows_o,
 
     // Load at the old destination reader, relative to the head. The offset
     // reaches the table depth, whose top bit drops in the slot index.
@@ -443,6 +444,13 @@ module ncv_mem_ldtable
   end
 
   assign req_hold_o = req_hold_q;
+
+  // A skip of a strided or unit-stride load names rows the load has taken,
+  // in this cycle at the latest, and that will never be read. A load that
+  // takes no rows, and a gather's closing skip, name the row tail instead,
+  // which can be a live row when the ring is full, so they mark nothing.
+  assign skip_rows_o = req_valid_i && req_i.skip && !cur_indexed_q
+                       && (rows_q[cur_slot] != '0 || alloc_valid_i);
 
   // ==========================================================================
   // Outputs

@@ -25,6 +25,9 @@ module ncv_mem_rdeng
     input  lsu_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Skip request naming rows of its own load, which are never read
+    input logic skip_valid_i,
+
     // Row allocation by the address unit
     input logic            alloc_valid_i,
     input logic [RowW-1:0] alloc_row_i,
@@ -49,6 +52,7 @@ module ncv_mem_rdeng
     output logic [Rows-1:0] row_pend_o,
     output logic [Rows-1:0] row_fill_o,
     output logic [Rows-1:0] row_err_o,
+    output logic [Rows-1:0] row_skip_o,
     output logic            deliver_valid_o,
     output logic [RowW-1:0] deliver_row_o,
     output logic            deliver_err_o,
@@ -235,6 +239,8 @@ module ncv_mem_rdeng
   logic [Rows-1:0] pend_d;
   logic [Rows-1:0] fill_d;
   logic [Rows-1:0] err_d;
+  logic [Rows-1:0] skip_q;
+  logic [Rows-1:0] skip_d;
   logic            r_error;
 
   assign r_error = r_resp_q == AxiRespSlverr || r_resp_q == AxiRespDecerr;
@@ -269,6 +275,7 @@ module ncv_mem_rdeng
     pend_d = pend_q;
     fill_d = fill_q;
     err_d  = err_q;
+    skip_d = skip_q;
 
     if (alloc_valid_i) begin
       for (int unsigned i = 0; i < 4; i++) begin
@@ -276,6 +283,7 @@ module ncv_mem_rdeng
           pend_d[alloc_row_i+RowW'(i)] = 1'b0;
           fill_d[alloc_row_i+RowW'(i)] = 1'b0;
           err_d[alloc_row_i+RowW'(i)]  = 1'b0;
+          skip_d[alloc_row_i+RowW'(i)] = 1'b0;
         end
       end
     end
@@ -284,6 +292,14 @@ module ncv_mem_rdeng
       for (int unsigned i = 0; i < 4; i++) begin
         if (2'(i) <= req_i.beats_m1) begin
           pend_d[RowW'(req_i.row)+RowW'(i)] = 1'b1;
+        end
+      end
+    end
+
+    if (skip_valid_i) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (2'(i) <= req_i.beats_m1) begin
+          skip_d[RowW'(req_i.row)+RowW'(i)] = 1'b1;
         end
       end
     end
@@ -310,10 +326,12 @@ module ncv_mem_rdeng
       pend_q <= '0;
       fill_q <= '0;
       err_q  <= '0;
+      skip_q <= '0;
     end else begin
       pend_q <= pend_d;
       fill_q <= fill_d;
       err_q  <= err_d;
+      skip_q <= skip_d;
     end
   end
 
@@ -325,6 +343,7 @@ module ncv_mem_rdeng
   assign row_pend_o      = pend_q;
   assign row_fill_o      = fill_q;
   assign row_err_o       = err_q;
+  assign row_skip_o      = skip_q;
   assign deliver_valid_o = deliver_valid;
   assign deliver_row_o   = deliver_row;
   assign deliver_err_o   = r_error;
@@ -472,6 +491,12 @@ module ncv_mem_rdeng
       expire_valid_q |-> !(deliver_valid
                            && RowW'(deliver_row - expire_row_q) <= RowW'(expire_len_q)))
   else $error("R beat delivered into a row of an expired read");
+
+  a_skip_rows_unread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skip_valid_i && !(alloc_valid_i && alloc_row_i == RowW'(req_i.row)) |->
+      !pend_q[RowW'(req_i.row)] && !fill_q[RowW'(req_i.row)])
+  else $error("skip request names row %0d, which has a read", req_i.row);
 
   a_request_rows_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

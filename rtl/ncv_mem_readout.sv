@@ -24,6 +24,7 @@ module ncv_mem_readout
     input  logic      req_valid_i,
     input  lsu_req_t  req_i,
     output logic      req_hold_o,
+    output logic      skip_rows_o,
 
     // Row ring
     input  logic           alloc_valid_i,
@@ -33,6 +34,7 @@ module ncv_mem_readout
     input logic [Rows-1:0] row_pend_i,
     input logic [Rows-1:0] row_fill_i,
     input logic [Rows-1:0] row_err_i,
+    input logic [Rows-1:0] row_skip_i,
     input logic            deliver_valid_i,
     input logic [RowW-1:0] deliver_row_i,
     input logic            deliver_err_i,
@@ -122,6 +124,7 @@ module ncv_mem_readout
       .cur_indexed_o   (cur_indexed),
       .cur_bank_o      (cur_bank),
       .record_clear_o  (record_clear),
+      .skip_rows_o     (skip_rows_o),
       .old_rel_i       (old_rel),
       .old_info_o      (old_info),
       .flush_rel_o     (flush_rel),
@@ -203,6 +206,8 @@ module ncv_mem_readout
   byte_mask_t                 g_poison;
   byte_mask_t                 g_err;
   logic        [         6:0] g_passed;
+  logic                       g_owed;
+  logic                       g_last_ok;
   ld_fault_t                  g_fault;
 
   assign walked        = info.strided || info.indexed || info.segment;
@@ -241,12 +246,14 @@ module ncv_mem_readout
   // in error is taken one cycle later from the registered row state, which
   // keeps the R channel out of the byte selection.
   //
-  // A strided beat waits for its assembly, and its last beat for the last
-  // request, after which every row of the load is taken
+  // A strided beat waits for its assembly. Its last beat waits for the last
+  // request, after which every row of the load is taken, and until no row
+  // the walk has left has a read outstanding, because the pop frees them.
   assign go_base = count != '0 && !flush_hits(
       flush_i, info.rob_id
   ) && (!info.vd_read || old_ready) && out_room;
-  assign beat_ready = walked ? g_ready && (!ro_last || head_last_seen)
+  assign g_last_ok = head_last_seen && !g_owed;
+  assign beat_ready = walked ? g_ready && (!ro_last || g_last_ok)
                                    : (!need0 || ready0) && (!need1 || ready1);
   assign ro_go = go_base && beat_ready;
   assign old_pop = ro_go && info.vd_read;
@@ -452,10 +459,11 @@ module ncv_mem_readout
       .fault_elem_i   (head_fault.elem),
       .k_i            (ro_ek_q),
       .field_i        (ro_field_q),
-      .take_i         (go_base && walked && g_ready && (!ro_last || head_last_seen)),
+      .take_i         (go_base && walked && g_ready && (!ro_last || g_last_ok)),
       .row_pend_i     (row_pend_i),
       .row_fill_i     (row_fill_i),
       .row_err_i      (row_err_i),
+      .row_skip_i     (row_skip_i),
       .record_valid_i (req_valid_i && cur_indexed && !req_i.skip && !req_i.fault),
       .record_bank_i  (cur_bank),
       .record_elem_i  (req_i.elem_first),
@@ -471,6 +479,7 @@ module ncv_mem_readout
       .poison_o       (g_poison),
       .err_o          (g_err),
       .passed_o       (g_passed),
+      .owed_o         (g_owed),
       .fault_o        (g_fault),
       .event_o        (g_event)
   );
@@ -568,6 +577,34 @@ module ncv_mem_readout
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i |-> RowCntW'(alloc_count_i) <= rows_free_q)
   else $error("rows allocated past the free row count");
+
+  // Rows go back to the ring only with no read outstanding. The row an R
+  // beat fills in this cycle is the one exception, because the read-out
+  // takes that beat at once.
+  logic [RowW-1:0] owed_rel;
+  logic            freed_owed;
+
+  always_comb begin
+    freed_owed = 1'b0;
+    for (int unsigned i = 0; i < Rows; i++) begin
+      owed_rel = RowW'(i) - free_total_q[RowW-1:0];
+      if (RowCntW'(owed_rel) < free_step && row_pend_i[i]
+          && !(deliver_valid_i && deliver_row_i == RowW'(i))) begin
+        freed_owed = 1'b1;
+      end
+    end
+  end
+
+  a_freed_not_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !head_flush |-> !freed_owed)
+  else $error("load row returned to the ring with a read outstanding");
+
+  a_read_into_taken_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i && !req_i.skip && !req_i.fault && !req_i.shared |->
+      RowCntW'(RowW'(RowW'(req_i.row) - RowW'(free_total_q)))
+      < alloc_total - free_total_q + (alloc_valid_i ? RowCntW'(alloc_count_i) : '0))
+  else $error("read sent into load row %0d after the read-out returned it", req_i.row);
 
   a_old_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
