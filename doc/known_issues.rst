@@ -22,33 +22,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``late_b_unit_reset``
-     - A B response offered to a quarantined AWID during a unit reset is
-       counted in every reset cycle although BREADY is low, so the ID leaves
-       quarantine in the reset and its late B responses count as
-       ``UNEXP_RSP`` instead of ``LATE_RSP``.
-   * - ``late_b_unit_reset_w_hold_s2``
-     - As ``late_b_unit_reset``, with AW ahead of W.
-   * - ``late_b_unit_reset_reuse``
-     - The same fault returns the quarantined AWID to the pool, so the next
-       store is sent on it and takes the old B as its own. The younger load
-       reads before the store's B, ``mem_idle_o`` rises early and the load
-       returns the old bytes.
-   * - ``late_b_unit_reset_reuse_w_hold_s2``
-     - As ``late_b_unit_reset_reuse``, with AW ahead of W.
-   * - ``row_reuse_held``
-     - A masked-off leading row of a segment load goes back to the load
-       buffer while its read is owed. The vlse64.v that takes it is reported
-       before its own element 60 read is answered and stores the segment
-       load's first block, and the late beat fires ``a_deliver_pending``.
-   * - ``row_reuse_inactive_segment_strided``
-     - Same fault. The older segment load's held beat arrives on a row that
-       a younger vlse64.v has taken and filled, and fires
-       ``a_deliver_pending``.
-   * - ``row_reuse_inactive_segment_unit``
-     - Same fault. A single-beat vle64.v takes the freed row, is reported
-       before its own read is answered with the segment load's bytes, and
-       its late beat fires ``a_deliver_pending``.
 
 2 Features not yet verified
 ===========================
