@@ -80,6 +80,8 @@ struct Harness::ReadTxn {
   bool     lost        = false;
   bool     released    = false;  // answered late by release_lost_reads()
   int      hold        = -1;  // rule of read_holds, or -1
+  unsigned pause_at    = 0;   // beats sent before a pause, 0 none
+  uint64_t resume      = 0;   // first cycle after the pause
 };
 
 struct Harness::WriteTxn {
@@ -1111,6 +1113,8 @@ void Harness::axi_drive() {
     if (aw_held_) aw_ready_ = false;
   }
   ar_ready_  = !in_reset_ && (fixed || rng.chance(axi.ar_ready));
+  if (hold_ar_ready) ar_ready_ = false;
+  if (hold_aw_ready) aw_ready_ = false;
   top_->aw_ready_i = aw_ready_;
   top_->w_ready_i  = w_ready_;
   top_->ar_ready_i = ar_ready_;
@@ -1209,11 +1213,17 @@ size_t Harness::hold_read(const ReadHold &rule) {
 // earlier, so the bursts keep their beat order and RLAST
 void Harness::release_read(size_t rule) {
   read_holds[rule].released = true;
-  for (auto &entry : reads_)
-    if (entry.second->hold == int(rule) && entry.second->ready_cycle > cycle_) {
-      entry.second->ready_cycle   = cycle_;
+  for (auto &entry : reads_) {
+    ReadTxn &txn = *entry.second;
+    if (txn.hold != int(rule)) continue;
+    if (txn.pause_at && txn.sent < txn.pause_at) {
+      txn.resume                    = cycle_;
+      read_holds[rule].answer_cycle = cycle_;
+    } else if (txn.ready_cycle > cycle_) {
+      txn.ready_cycle               = cycle_;
       read_holds[rule].answer_cycle = cycle_;
     }
+  }
 }
 
 unsigned Harness::reads_held() const {
@@ -1239,10 +1249,18 @@ void Harness::apply_read_holds(ReadTxn &txn) {
     rule.len      = txn.len;
     rule.ar_cycle = cycle_;
     txn.hold      = int(k);
-    if (rule.release_cycle) txn.ready_cycle = std::max(rule.release_cycle, cycle_ + 1);
-    else if (rule.delay) txn.ready_cycle = cycle_ + rule.delay;
-    else txn.ready_cycle = UINT64_MAX;
-    if (txn.ready_cycle != UINT64_MAX) rule.answer_cycle = txn.ready_cycle;
+    uint64_t held = UINT64_MAX;
+    if (rule.release_cycle) held = std::max(rule.release_cycle, cycle_ + 1);
+    else if (rule.delay) held = cycle_ + rule.delay;
+    if (held != UINT64_MAX) rule.answer_cycle = held;
+
+    // A paused burst sends its first beats at the normal latency
+    if (rule.after_beats && rule.after_beats <= txn.len) {
+      txn.pause_at = rule.after_beats;
+      txn.resume   = held;
+    } else {
+      txn.ready_cycle = held;
+    }
     return;
   }
 }
@@ -1334,6 +1352,8 @@ void Harness::axi_update() {
   }
 
   // Read data
+  if (on_ar_channel)
+    on_ar_channel(top_->ar_valid_o, ar_ready_, top_->ar_id_o, top_->ar_addr_o, top_->ar_len_o);
   if (on_r_channel) on_r_channel(top_->r_valid_i, top_->r_ready_o, top_->r_id_i, top_->r_last_i);
   if (r_active_ && top_->r_ready_o) {
     ReadTxn &txn = *reads_[r_id_];
@@ -1347,11 +1367,15 @@ void Harness::axi_update() {
       read_holds[size_t(txn.hold)].rlast_cycle = cycle_;
       read_holds[size_t(txn.hold)].answered++;
     }
+    if (txn.pause_at && txn.sent == txn.pause_at)
+      txn.ready_cycle = std::max(txn.ready_cycle, txn.resume);
     if (txn.sent > txn.len) reads_.erase(r_id_);
     r_active_ = false;
   }
 
   // Write address and data
+  if (on_aw_channel)
+    on_aw_channel(top_->aw_valid_o, aw_ready_, top_->aw_id_o, top_->aw_addr_o, top_->aw_len_o);
   if (top_->w_valid_o && w_held_) w_held_cycles++;
   if (top_->aw_valid_o && aw_held_) aw_held_cycles++;
   if (top_->aw_valid_o && aw_ready_) {

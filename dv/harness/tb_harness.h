@@ -89,6 +89,10 @@ struct ReadHold {
   uint64_t                release_cycle = 0;
   uint64_t                delay         = 0;
 
+  // With after_beats set, that many beats answer at the normal latency and
+  // the burst pauses before the next one until the hold ends
+  unsigned after_beats = 0;
+
   // Filled in by the AXI model for the last read taken
   unsigned matched      = 0;
   unsigned taken        = 0;
@@ -212,6 +216,20 @@ class Harness {
   unsigned           release_b(unsigned id, unsigned count = 1);
   void               open_b(unsigned id);
   unsigned           held_b(unsigned id) const;
+
+  // ARREADY or AWREADY held low by the interconnect while set. W beats are
+  // still taken ahead of their AW, as AXI allows, unless w_after_aw or
+  // +w_hold is set, and wait for it in AW order.
+  bool     hold_ar_ready = false;
+  bool     hold_aw_ready = false;
+  unsigned w_beats_waiting() const { return unsigned(w_beats_.size()); }
+
+  // Address channels as sampled before every rising edge, reset cycles
+  // included
+  std::function<void(bool valid, bool ready, unsigned id, uint64_t addr, unsigned len)>
+      on_ar_channel;
+  std::function<void(bool valid, bool ready, unsigned id, uint64_t addr, unsigned len)>
+      on_aw_channel;
 
   // Write data reaches the bus memory with the B handshake instead of with
   // the W beat, as behind an interconnect that buffers writes, so a read
