@@ -117,6 +117,13 @@ bool test_store_index_matrix(Harness &h);
 bool test_poison_store_fault(Harness &h);
 bool test_segment_fault_partway(Harness &h);
 
+// Held address channels, memory idle and expired reads of tb_tests_idle.cpp
+bool test_idle_ar_held(Harness &h);
+bool test_idle_ar_held_unit_reset(Harness &h);
+bool test_idle_aw_held(Harness &h);
+bool test_idle_aw_held_unit_reset(Harness &h);
+bool test_expire_rows_reused(Harness &h);
+
 // Every load and store form of the V extension, as the harness names them
 inline const std::vector<std::string> kEveryForm = {
     "unit-stride load",
