@@ -505,12 +505,28 @@ module ncv_mem_tb
   int unsigned     strobed_n   [$];
   int unsigned     id_overlaps;
 
-  // The write engine may offer W ahead of its AW, which AXI allows. This
-  // slave takes W beats only for an accepted AW.
+  // Address and data stalls
+  // A test can hold ARREADY or AWREADY low as a congested target does. With
+  // w_early set the slave also takes W beats ahead of their AW, which AXI4
+  // allows, and pairs them with the next AW it accepts.
+  bit ar_block;
+  bit aw_block;
+  bit w_early;
+
+  typedef struct {
+    beat_t               data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+  } w_beat_t;
+
+  w_beat_t     w_early_q[$];
+
+  // The write engine may offer W ahead of its AW, which AXI allows. Without
+  // w_early this slave takes W beats only for an accepted AW.
   always @(negedge clk) begin
-    axi_rsp.ar_ready <= 1'b1;
-    axi_rsp.aw_ready <= ($urandom_range(99) < aw_ready_pct);
-    axi_rsp.w_ready  <= ($urandom_range(9) != 0) && aw_q.size() != 0;
+    axi_rsp.ar_ready <= !ar_block;
+    axi_rsp.aw_ready <= !aw_block && ($urandom_range(99) < aw_ready_pct);
+    axi_rsp.w_ready  <= ($urandom_range(9) != 0) && (aw_q.size() != 0 || w_early);
   end
 
   always @(posedge clk) begin
@@ -551,38 +567,57 @@ module ncv_mem_tb
       end
     end
     if (rst_n && axi_req.w_valid && axi_rsp.w_ready) begin
-      if (aw_q.size() == 0) begin
+      if (aw_q.size() == 0 && !w_early) begin
         fail("W beat before its AW");
       end else begin
-        for (int b = 0; b < 32; b++) begin
-          if (axi_req.w.strb[b]) begin
-            automatic longint unsigned addr = aw_q[0].addr + 64'(32 * w_beat + b);
-            mem[addr] = axi_req.w.data[8*b+:8];
-            if (byte_pend.exists(addr) && byte_pend[addr] != 0 && byte_owner[addr] != aw_q[0].id) begin
-              if (id_overlaps == 0) begin
-                fail($sformatf("write to %0h on ID %0d overlaps a write on ID %0d", addr, aw_q[0].id,
-                               byte_owner[addr]));
-              end
-              id_overlaps++;
-            end
-            byte_pend[addr]  = byte_pend.exists(addr) ? byte_pend[addr] + 1 : 1;
-            byte_owner[addr] = aw_q[0].id;
-            burst_bytes.push_back(addr);
-          end
-        end
-        w_beat++;
-        if (axi_req.w.last != (w_beat == aw_q[0].beats)) fail("WLAST wrong");
-        if (w_beat == aw_q[0].beats) begin
-          automatic burst_t done = aw_q.pop_front();
-          done.due = cycle + latency;
-          b_q.push_back(done);
-          w_beat = 0;
-          strobed_n.push_back(burst_bytes.size());
-          foreach (burst_bytes[i]) strobed_q.push_back(burst_bytes[i]);
-          burst_bytes.delete();
-        end
+        w_early_q.push_back('{data: axi_req.w.data, strb: axi_req.w.strb, last: axi_req.w.last});
       end
     end
+    while (w_early_q.size() != 0 && aw_q.size() != 0) begin
+      automatic w_beat_t wb = w_early_q.pop_front();
+      for (int b = 0; b < 32; b++) begin
+        if (wb.strb[b]) begin
+          automatic longint unsigned addr = aw_q[0].addr + 64'(32 * w_beat + b);
+          mem[addr] = wb.data[8*b+:8];
+          if (byte_pend.exists(addr) && byte_pend[addr] != 0 && byte_owner[addr] != aw_q[0].id) begin
+            if (id_overlaps == 0) begin
+              fail($sformatf("write to %0h on ID %0d overlaps a write on ID %0d", addr, aw_q[0].id,
+                             byte_owner[addr]));
+            end
+            id_overlaps++;
+          end
+          byte_pend[addr]  = byte_pend.exists(addr) ? byte_pend[addr] + 1 : 1;
+          byte_owner[addr] = aw_q[0].id;
+          burst_bytes.push_back(addr);
+        end
+      end
+      w_beat++;
+      if (wb.last != (w_beat == aw_q[0].beats)) fail("WLAST wrong");
+      if (w_beat == aw_q[0].beats) begin
+        automatic burst_t done = aw_q.pop_front();
+        done.due = cycle + latency;
+        b_q.push_back(done);
+        w_beat = 0;
+        strobed_n.push_back(burst_bytes.size());
+        foreach (burst_bytes[i]) strobed_q.push_back(burst_bytes[i]);
+        burst_bytes.delete();
+      end
+    end
+  end
+
+  // Idle with an address waiting
+  // An AR or AW offered and not taken at one edge is still outstanding at
+  // the next, so memory must not be idle then, because a unit-only reset
+  // would withdraw it.
+  bit ar_waiting;
+  bit aw_waiting;
+
+  always @(posedge clk) begin
+    if (rst_n && mem_idle && (ar_waiting || aw_waiting)) begin
+      fail($sformatf("memory idle with %s waiting", ar_waiting ? "AR" : "AW"));
+    end
+    ar_waiting = rst_n && axi_req.ar_valid && !axi_rsp.ar_ready;
+    aw_waiting = rst_n && axi_req.aw_valid && !axi_rsp.aw_ready;
   end
 
   // A response stays on its channel until its ready is seen at an edge,
@@ -3134,6 +3169,158 @@ module ncv_mem_tb
     lost_release = 800;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Addresses held past the watchdog
+  // --------------------------------------------------------------------------
+
+  // Cycles in which memory is idle while ARVALID or AWVALID waits, over a
+  // hold of many watchdog epochs, as with a hung target
+  task automatic count_idle_held(int unsigned hold, output int unsigned idle_cycles);
+    idle_cycles = 0;
+    repeat (hold) begin
+      @(posedge clk);
+      if (mem_idle) idle_cycles++;
+      if (!axi_req.ar_valid && !axi_req.aw_valid) fail("address withdrawn while held");
+    end
+  endtask
+
+  task automatic wait_late(int unsigned count);
+    int unsigned start;
+    start = cycle;
+    while (ras_count[RasLateRsp] < count) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%0d late responses, expected %0d", ras_count[RasLateRsp], count));
+        stop_at_hang();
+      end
+    end
+  endtask
+
+  task automatic wait_quarantined(int unsigned count);
+    int unsigned start;
+    start = cycle;
+    while (int'(quarantined) != count) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%0d IDs quarantined, expected %0d", quarantined, count));
+        stop_at_hang();
+      end
+    end
+  endtask
+
+  // A load's AR is held until its read ID expires. The load faults at its
+  // first element and the ID is quarantined, but the read is still owed,
+  // so memory stays busy while ARVALID waits. Once the target takes the AR,
+  // the late read frees the ID.
+  task automatic test_ar_held_expiry();
+    int          ld;
+    int unsigned quar_before;
+    int unsigned late_before;
+    int unsigned unexp_before;
+    int unsigned idle_cycles;
+    wait_idle();
+    quar_before  = int'(quarantined);
+    late_before  = ras_count[RasLateRsp];
+    unexp_before = ras_count[RasUnexpRsp];
+    wdog_limit   = 16'd1;
+    ar_block     = 1'b1;
+
+    ld           = new_insn(1'b0, 3, 1, 64'h6800_0000, 1'b0, 0);
+    insns[ld].vl = 8;
+    err_block[insns[ld].base>>5]     = 1'b1;
+    err_block[(insns[ld].base>>5)+1] = 1'b1;
+    issue(ld);
+    wait_status(ld);
+    check_load(ld);
+    if (!insns[ld].status.exc) fail("load with a held AR did not fault");
+    insns[ld].used = 1'b0;
+    err_block.delete();
+    wait_quarantined(quar_before + 1);
+    ras_expect[RasRdTimeout]++;
+
+    count_idle_held(512, idle_cycles);
+    if (idle_cycles != 0) fail($sformatf("memory idle in %0d cycles of a held AR", idle_cycles));
+
+    ar_block = 1'b0;
+    wait_late(late_before + 1);
+    wait_idle();
+    repeat (8) @(posedge clk);
+    ras_expect[RasLateRsp]++;
+    if (ras_count[RasLateRsp] != late_before + 1 || ras_count[RasUnexpRsp] != unexp_before
+        || int'(quarantined) != quar_before) begin
+      fail($sformatf("%0d late and %0d unexpected responses, %0d IDs quarantined, expected 1, 0, %0d",
+                     ras_count[RasLateRsp] - late_before, ras_count[RasUnexpRsp] - unexp_before,
+                     quarantined, quar_before));
+    end
+    wdog_limit = 16'd8;
+  endtask
+
+  // The target takes a committed store's W beats and holds its AW. A short
+  // hold ends before the write ID can expire. A long hold outlasts the
+  // expiry, the ID is quarantined, and memory stays busy while AWVALID
+  // waits. Once the target takes the AW, it pairs the early W beats with
+  // it, and the late B frees the ID.
+  task automatic test_aw_held_expiry();
+    int              st[2];
+    int unsigned     quar_before;
+    int unsigned     late_before;
+    int unsigned     unexp_before;
+    int unsigned     idle_cycles;
+    int unsigned     start;
+    longint unsigned base;
+    base = 64'h6a00_0000;
+    wait_idle();
+    quar_before  = int'(quarantined);
+    late_before  = ras_count[RasLateRsp];
+    unexp_before = ras_count[RasUnexpRsp];
+    w_early      = 1'b1;
+
+    for (int k = 0; k < 2; k++) begin
+      wdog_limit      = (k == 0) ? 16'd8 : 16'd1;
+      aw_block        = 1'b1;
+      st[k]           = new_insn(1'b1, 3, 1, base + 64'h1000 * longint'(k), 1'b0, 0);
+      insns[st[k]].vl = 8;
+      store_order.push_back(st[k]);
+      issue(st[k]);
+      wait_status(st[k]);
+      if (insns[st[k]].status.exc) fail($sformatf("store %0d unexpected exception", st[k]));
+      commit_store_now(st[k]);
+      insns[st[k]].used = 1'b0;
+
+      start = cycle;
+      while (w_early_q.size() != 2) begin
+        @(posedge clk);
+        if (cycle - start > 2000) begin
+          fail($sformatf("%0d W beats taken ahead of a held AW, expected 2", w_early_q.size()));
+          stop_at_hang();
+        end
+      end
+      if (k == 1) begin
+        wait_quarantined(quar_before + 1);
+        ras_expect[RasWrTimeout]++;
+      end
+
+      count_idle_held((k == 0) ? 40 : 512, idle_cycles);
+      if (idle_cycles != 0) fail($sformatf("memory idle in %0d cycles of a held AW", idle_cycles));
+
+      aw_block = 1'b0;
+      if (k == 1) wait_late(late_before + 1);
+      wait_idle();
+      repeat (8) @(posedge clk);
+    end
+
+    ras_expect[RasLateRsp]++;
+    if (ras_count[RasLateRsp] != late_before + 1 || ras_count[RasUnexpRsp] != unexp_before
+        || int'(quarantined) != quar_before) begin
+      fail($sformatf("%0d late and %0d unexpected responses, %0d IDs quarantined, expected 1, 0, %0d",
+                     ras_count[RasLateRsp] - late_before, ras_count[RasUnexpRsp] - unexp_before,
+                     quarantined, quar_before));
+    end
+    check_memory(base, base + 64'h1040);
+    w_early    = 1'b0;
+    wdog_limit = 16'd8;
+  endtask
+
   initial begin
     automatic int unsigned cycles;
     rst_n        = 1'b0;
@@ -3283,6 +3470,10 @@ module ncv_mem_tb
              hold_edge_beats, errors);
     test_reset_late_rsp(5);
     $display("RESULT reset_late_rsp errors=%0d", errors);
+    test_ar_held_expiry();
+    $display("RESULT ar_held_expiry errors=%0d", errors);
+    test_aw_held_expiry();
+    $display("RESULT aw_held_expiry errors=%0d", errors);
 
     for (int c = 0; c < NumRasClasses; c++) begin
       if (ras_count[c] != ras_expect[c]) begin
