@@ -669,16 +669,18 @@ the log are specified in the RAS Registers specification and in the C header
 
 ``mem_idle_o`` is high when no AXI transaction of the unit is outstanding,
 except quarantined ones, and no committed store has data still in the store
-buffer. The store buffer sees a commit one cycle after ``commit_i``, so with
-``commit_i`` high in cycle T for a store, ``mem_idle_o`` is low from cycle
-T + 2. For a store that sends a write it stays low until the store's last
-write has received its B response or been quarantined. A store that sends no
-write keeps it low in cycles T + 2 to T + 4 only. Such a store has no active
-element, or it traps at its first active element with none of its bursts in
-the store address queue (section 4). A store with vl = 0 or vstart >= vl never
-enters the store buffer and leaves ``mem_idle_o`` unchanged. The host uses
-``mem_idle_o`` for fences and before a unit-only reset, and must not act on
-it in the two cycles after it commits a store.
+buffer. An AR or AW that the interconnect has not accepted keeps it low, also
+after its ID has been quarantined. The store buffer sees a commit one cycle
+after ``commit_i``, so with ``commit_i`` high in cycle T for a store,
+``mem_idle_o`` is low from cycle T + 2. For a store that sends a write it
+stays low until the store's last write has received its B response or been
+quarantined. A store that sends no write keeps it low in cycles T + 2 to T + 4
+only. Such a store has no active element, or it traps at its first active
+element with none of its bursts in the store address queue (section 4). A
+store with vl = 0 or vstart >= vl never enters the store buffer and leaves
+``mem_idle_o`` unchanged. The host uses ``mem_idle_o`` for fences and before a
+unit-only reset, and must not act on it in the two cycles after it commits a
+store.
 
 11 Reset
 ========

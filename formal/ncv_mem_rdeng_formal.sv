@@ -52,8 +52,8 @@ module ncv_mem_rdeng_formal
   logic       [                  1:0][BufW-1:0] rd_data;
   ras_event_t                                   bus_event;
   logic       [$clog2(ReadIds+1)-1:0]           quarantined;
-  logic                                         idle;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         idle;
   logic                                         r_ready;
 
   ncv_mem_rdeng #(
@@ -106,6 +106,7 @@ module ncv_mem_rdeng_formal
   /* verilator lint_on PROCASSINIT */
   logic rst_past_q;
   logic axi_rst_past_q;
+  logic ar_wait_past_q;
   logic handshake_past_q;
   logic hold_past_q;
 
@@ -115,6 +116,7 @@ module ncv_mem_rdeng_formal
     axi_rst_past_q   <= axi_rst_ni;
     handshake_past_q <= r_valid_i && r_ready && rst_ni;
     hold_past_q      <= u_eng.r_hold && rst_ni;
+    ar_wait_past_q   <= ar_valid && !ar_ready_i && rst_ni;
   end
 
   assume property (@(posedge clk_i) started_q || (!rst_ni && !axi_rst_ni));
@@ -131,17 +133,23 @@ module ncv_mem_rdeng_formal
   logic entry_taken;
   logic none_in_reset;
   logic none_in_hold;
+  logic busy_ar_wait;
 
   assign ready_in_reset = rst_ni || !r_ready;
   assign entry_taken    = !axi_rst_past_q || u_eng.r_valid_q == handshake_past_q;
   assign none_in_reset  = rst_ni || rst_past_q || !u_eng.r_valid_q;
   assign none_in_hold   = !(u_eng.r_hold && hold_past_q) || !u_eng.r_valid_q;
 
+  // An AR left waiting at an edge keeps the engine busy at the next, so a
+  // unit reset allowed by the idle flag never withdraws it
+  assign busy_ar_wait   = !rst_ni || !ar_wait_past_q || !idle;
+
 `ifdef FORMAL
   assert property (@(posedge clk_i) !started_q || !axi_rst_ni || ready_in_reset);
   assert property (@(posedge clk_i) !started_q || !axi_rst_ni || entry_taken);
   assert property (@(posedge clk_i) !started_q || !axi_rst_ni || none_in_reset);
   assert property (@(posedge clk_i) !started_q || !axi_rst_ni || none_in_hold);
+  assert property (@(posedge clk_i) !started_q || !axi_rst_ni || busy_ar_wait);
 `endif
 
 endmodule

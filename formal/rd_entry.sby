@@ -5,7 +5,8 @@
 
 # Unbounded proof on the read engine of the default configuration. The
 # engine's own assertions are left out with SYNTHESIS, and the wrapper
-# restates the R entry ones.
+# restates the R entry ones. It also proves that a waiting AR keeps the
+# engine busy.
 [options]
 mode prove
 

@@ -478,6 +478,17 @@ module ncv_mem
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> 32'(ar_id) < ReadIds)
   else $error("ARID out of range");
 
+  // An AR or AW left waiting at an edge is outstanding at the next, so a
+  // unit reset allowed by mem_idle_o would withdraw it
+  a_idle_no_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid && !axi_rsp_i.ar_ready |=> !mem_idle_o)
+  else $error("memory idle with an AR waiting");
+
+  a_idle_no_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid |-> !mem_idle_o)
+  else $error("memory idle with an AW waiting");
+
   a_aw_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid |-> 32'(aw_id) < WriteIds)
   else $error("AWID out of range");

@@ -143,6 +143,7 @@ module ncv_mem_rdeng
   logic               expire_valid;
   logic    [ IdW-1:0] expire_id;
   logic    [RowW-1:0] expire_row;
+  logic               ids_idle;
 
   // The expired load is found through its rows
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,7 +180,7 @@ module ncv_mem_rdeng
       .epoch_i        (epoch_q),
       .r_hold_o       (r_hold),
       .quarantined_o  (quarantined_o),
-      .idle_o         (idle_o)
+      .idle_o         (ids_idle)
   );
 
   // --------------------------------------------------------------------------
@@ -224,6 +225,10 @@ module ncv_mem_rdeng
   assign ar_id_o    = AxiIdW'(ar_valid_q ? ar_id_q : alloc_id);
   assign ar_addr_o  = ar_valid_q ? ar_addr_q : req_i.paddr;
   assign ar_len_o   = ar_valid_q ? ar_len_q : req_i.beats_m1;
+
+  // A waiting AR keeps the engine busy even after its ID has expired and
+  // been quarantined, because a unit reset would withdraw it
+  assign idle_o = ids_idle && !ar_valid_q;
 
   // --------------------------------------------------------------------------
   // Row state
@@ -447,6 +452,10 @@ module ncv_mem_rdeng
       ar_len_o
   ))
   else $error("AR changed while stalled");
+
+  a_idle_no_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=> !idle_o)
+  else $error("read engine idle with an AR waiting");
 
   a_deliver_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deliver_valid |-> pend_q[deliver_row])

@@ -218,7 +218,10 @@ module ncv_mem_wreng
     end
   end
 
-  assign idle_o = ids_idle && !b_valid_q && !job_valid_q;
+  // A waiting AW keeps the engine busy even after its ID has expired and
+  // been quarantined, because its W beats may already have been taken and
+  // a unit reset would withdraw it
+  assign idle_o = ids_idle && !b_valid_q && !job_valid_q && !aw_valid_q;
 
   ncv_mem_wr_ids #(
       .NumIds   (WriteIds),
