@@ -488,6 +488,12 @@ module ncv_mem_tb
   int unsigned late_block[longint unsigned];
   int unsigned lost_reads;
 
+  // A read whose first block is listed here delivers that many beats, and
+  // the rest of its burst answers split_release cycles later. Reads behind
+  // it pass the pause, as interleaving on R allows.
+  int unsigned split_block[longint unsigned];
+  int unsigned split_release;
+
   // The read with AR number r_hold_ar answers r_hold_cycles late, and the
   // reads behind it wait in AR order
   int          r_hold_ar = -1;
@@ -616,6 +622,17 @@ module ncv_mem_tb
       r_beat++;
       if (r_beat == ar_q[0].beats) begin
         void'(ar_q.pop_front());
+        r_beat = 0;
+      end else if (split_block.exists(ar_q[0].addr >> 5)
+                   && r_beat == split_block[ar_q[0].addr>>5]) begin
+        automatic burst_t rest = ar_q.pop_front();
+        automatic int at = 0;
+        split_block.delete(rest.addr >> 5);
+        rest.addr  = rest.addr + longint'(32 * r_beat);
+        rest.beats = rest.beats - r_beat;
+        rest.due   = cycle + split_release;
+        while (at < late_q.size() && late_q[at].due <= rest.due) at++;
+        late_q.insert(at, rest);
         r_beat = 0;
       end
     end
@@ -3184,6 +3201,112 @@ module ncv_mem_tb
     latency = 40;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Expiry of a partly delivered read
+  // --------------------------------------------------------------------------
+
+  // vle64.v at LMUL 2 and vl 16 with elements 8 to 15 masked off, one
+  // four-beat read whose last two beats hold no active element. Memory
+  // delivers beats 0 and 1 and pauses the rest past the expiry. Four
+  // unit-stride loads behind it take the other 60 rows, and a two-beat
+  // vle64.v then takes the two rows the first load has freed. Its read
+  // answers between the first read's expiry and its own, so it must
+  // complete with its own bytes and no fault, and the first load completes
+  // without a fault because its expired beats hold only inactive elements.
+  task automatic test_expiry_reused_rows();
+    int unsigned     epoch_cycles;
+    int unsigned     epoch_seen;
+    int unsigned     quarantined_before;
+    int unsigned     timeouts_before;
+    int unsigned     latency_before;
+    int              first_row;
+    int              masked_load;
+    int              filler      [4];
+    int              young;
+    longint unsigned base;
+    latency_before = latency;
+    latency        = 20;
+    wdog_limit     = 16'd16;
+    epoch_cycles   = 16 * int'(wdog_limit);
+    base           = 64'h5e00_0000;
+    wait_idle();
+    quarantined_before = int'(quarantined);
+    timeouts_before    = ras_count[RasRdTimeout];
+
+    masked_load = new_insn(1'b0, 3, 2, base, 1'b1, 0);
+    insns[masked_load].vl     = 16;
+    insns[masked_load].vstart = 0;
+    insns[masked_load].mask   = '0;
+    for (int e = 0; e < 8; e++) insns[masked_load].mask[e] = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      filler[k] = new_insn(1'b0, 3, 8, base + 64'h1_0000 + 64'h1000 * longint'(k), 1'b0, 0);
+      insns[filler[k]].vl     = (k == 3) ? 48 : 64;
+      insns[filler[k]].vstart = 0;
+    end
+    young = new_insn(1'b0, 3, 1, base + 64'h2_0000, 1'b0, 0);
+    insns[young].vl     = 8;
+    insns[young].vstart = 0;
+
+    // Undelivered beats of the expired read
+    split_block[base>>5] = 2;
+    split_release        = 4 * epoch_cycles;
+    err_block[(base>>5)+2] = 1'b1;
+    err_block[(base>>5)+3] = 1'b1;
+
+    // The first read starts just after an epoch and expires two epochs on.
+    // The younger loads start after the next epoch, so the young read
+    // expires one epoch after the first.
+    do @(posedge clk); while (!dut.u_wdog.epoch_o);
+    repeat (8) @(posedge clk);
+    first_row = int'(lsu_rsp.row_tail);
+    issue(masked_load);
+    do @(posedge clk); while (!dut.u_wdog.epoch_o);
+    epoch_seen = cycle;
+    foreach (filler[k]) issue(filler[k]);
+    @(negedge clk);
+    if (int'(lsu_rsp.row_tail) != first_row) begin
+      fail($sformatf("row tail %0d after the fillers, expected %0d", lsu_rsp.row_tail, first_row));
+    end
+    if (cycle + 32 > epoch_seen + epoch_cycles) fail("younger loads not issued within one epoch");
+    late_block[insns[young].base>>5] = epoch_seen + epoch_cycles * 3 / 2 - cycle;
+    issue(young);
+
+    wait_status(masked_load);
+    check_load(masked_load);
+    foreach (filler[k]) begin
+      wait_status(filler[k]);
+      check_load(filler[k]);
+    end
+    wait_status(young);
+    if (insns[young].status.exc) begin
+      fail($sformatf("load %0d faulted at element %0d, its read answered before its expiry", young,
+                     insns[young].status.exc_elem));
+    end
+    check_load(young);
+    if (ras_count[RasRdTimeout] != timeouts_before + 1) begin
+      fail($sformatf("%0d read expiries, expected 1", ras_count[RasRdTimeout] - timeouts_before));
+    end
+    ras_expect[RasRdTimeout]++;
+    ras_expect[RasLateRsp]++;
+
+    while (late_q.size() != 0 || ar_q.size() != 0) @(posedge clk);
+    repeat (8) @(posedge clk);
+    if (int'(quarantined) != quarantined_before) begin
+      fail($sformatf("%0d IDs quarantined after the late response, expected %0d", quarantined,
+                     quarantined_before));
+    end
+    wait_idle();
+
+    insns[masked_load].used = 1'b0;
+    insns[young].used       = 1'b0;
+    foreach (filler[k]) insns[filler[k]].used = 1'b0;
+    split_block.delete();
+    late_block.delete();
+    err_block.delete();
+    latency    = latency_before;
+    wdog_limit = 16'd8;
+  endtask
+
   initial begin
     automatic int unsigned cycles;
     rst_n        = 1'b0;
@@ -3337,6 +3460,8 @@ module ncv_mem_tb
     test_read_expiry(16);
     $display("RESULT read_expiry lost_reads=%0d hold_edge_beats=%0d errors=%0d", lost_reads,
              hold_edge_beats, errors);
+    test_expiry_reused_rows();
+    $display("RESULT expiry_reused_rows errors=%0d", errors);
 
     for (int c = 0; c < NumRasClasses; c++) begin
       if (ras_count[c] != ras_expect[c]) begin
