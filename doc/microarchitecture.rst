@@ -1382,8 +1382,14 @@ A shared prescaler ticks every 16 cycles, and an epoch ends every
 epoch, and the ID expires at its second epoch boundary, between one and two
 limits after it became busy. The read IDs take the epoch one cycle late, in
 step with the registered R beats, so a beat taken from the bus in the cycle
-its ID expires still frees the ID. An expired read marks its remaining rows filled
-in error, so the read-out faults its lowest active element. An expired write
+its ID expires still frees the ID. An expired read marks the rows it still
+owes filled in error, from the row its next beat would fill to the end of its
+burst, so the read-out faults its lowest active element among them. Rows it
+has already filled are left alone, because the read-out may have returned
+them to the ring and a younger load's read may be pending on them. The
+marking comes one cycle after the expiry is picked, when the ID is already
+quarantined and delivers nothing, and it is decoded from registers (the
+first row, the next row and the burst length). An expired write
 is logged with its address, and its holds on younger loads are released.
 Either way the ID is quarantined until its late responses free it, a read ID
 with its RLAST beat and a write ID with the last B response it owes for its

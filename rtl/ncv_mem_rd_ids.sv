@@ -40,6 +40,7 @@ module ncv_mem_rd_ids
     output logic               expire_valid_o,
     output logic    [ IdW-1:0] expire_id_o,
     output logic    [RowW-1:0] expire_row_o,
+    output logic    [RowW-1:0] expire_next_o,
     output rob_id_t            expire_rob_id_o,
 
     input flush_t flush_i,
@@ -135,11 +136,13 @@ module ncv_mem_rd_ids
     busy_expired    = expired & busy_q;
     expire_id_o     = '0;
     expire_row_o    = '0;
+    expire_next_o   = '0;
     expire_rob_id_o = '0;
     for (int i = 0; i < NumIds; i++) begin
       expire_pick[i]  = busy_expired[i] && !(|(busy_expired & NumIds'((64'(1) << i) - 64'(1))));
       expire_id_o     = expire_id_o | (expire_pick[i] ? IdW'(i) : '0);
       expire_row_o    = expire_row_o | (expire_pick[i] ? row_q[i] : '0);
+      expire_next_o   = expire_next_o | (expire_pick[i] ? next_q[i] : '0);
       expire_rob_id_o = expire_rob_id_o | (expire_pick[i] ? rob_id_q[i] : '0);
     end
     expire_valid_o = |(expire_pick & ~killed);

@@ -147,6 +147,7 @@ module ncv_mem_rdeng
   logic               expire_valid;
   logic    [ IdW-1:0] expire_id;
   logic    [RowW-1:0] expire_row;
+  logic    [RowW-1:0] expire_next;
 
   // The expired load is found through its rows
   /* verilator lint_off UNUSEDSIGNAL */
@@ -178,6 +179,7 @@ module ncv_mem_rdeng
       .expire_valid_o (expire_valid),
       .expire_id_o    (expire_id),
       .expire_row_o   (expire_row),
+      .expire_next_o  (expire_next),
       .expire_rob_id_o(expire_rob_id),
       .flush_i        (flush_i),
       .epoch_i        (epoch_q),
@@ -245,15 +247,21 @@ module ncv_mem_rdeng
 
   assign r_error = r_resp_q == AxiRespSlverr || r_resp_q == AxiRespDecerr;
 
-  // A read that expires marks its remaining rows filled in error, so the
-  // read-out faults its lowest active element as a load access fault. The
-  // expiry is registered first, because the pick of the lowest live expiry
-  // waits for the flush compare. The ID is quarantined by then and delivers
-  // nothing more, and its rows stay pending, so the later marking is safe.
+  // A read that expires marks the rows it still owes filled in error, so
+  // the read-out faults its lowest active element as a load access fault.
+  // Only the rows from its next row to the end of its burst are marked. A
+  // row it has delivered may already be back in the ring and pending for a
+  // younger load's read. The expiry is registered first, because the pick
+  // of the lowest live expiry waits for the flush compare. The ID is
+  // quarantined by then and delivers nothing more, and its owed rows stay
+  // pending, so the later marking is safe.
   logic            expire_valid_q;
   logic [ IdW-1:0] expire_id_q;
   logic [RowW-1:0] expire_row_q;
+  logic [RowW-1:0] expire_next_q;
   logic [     1:0] expire_len_q;
+  logic [     2:0] expire_done;
+  logic [     3:0] expire_owed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,9 +273,19 @@ module ncv_mem_rdeng
 
   always_ff @(posedge clk_i) begin
     if (expire_valid) begin
-      expire_id_q  <= expire_id;
-      expire_row_q <= expire_row;
-      expire_len_q <= id_len_q[expire_id];
+      expire_id_q   <= expire_id;
+      expire_row_q  <= expire_row;
+      expire_next_q <= expire_next;
+      expire_len_q  <= id_len_q[expire_id];
+    end
+  end
+
+  // Rows delivered and rows owed, from the registers alone
+  assign expire_done = 3'(expire_next_q - expire_row_q);
+
+  always_comb begin
+    for (int unsigned i = 0; i < 4; i++) begin
+      expire_owed[i] = 4'(i) + 4'(expire_done) <= 4'(expire_len_q);
     end
   end
 
@@ -306,10 +324,10 @@ module ncv_mem_rdeng
 
     if (expire_valid_q) begin
       for (int unsigned i = 0; i < 4; i++) begin
-        if (2'(i) <= expire_len_q && pend_q[expire_row_q+RowW'(i)]) begin
-          pend_d[expire_row_q+RowW'(i)] = 1'b0;
-          fill_d[expire_row_q+RowW'(i)] = 1'b1;
-          err_d[expire_row_q+RowW'(i)]  = 1'b1;
+        if (expire_owed[i]) begin
+          pend_d[expire_next_q+RowW'(i)] = 1'b0;
+          fill_d[expire_next_q+RowW'(i)] = 1'b1;
+          err_d[expire_next_q+RowW'(i)]  = 1'b1;
         end
       end
     end
@@ -489,8 +507,46 @@ module ncv_mem_rdeng
   a_expire_no_deliver :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       expire_valid_q |-> !(deliver_valid
-                           && RowW'(deliver_row - expire_row_q) <= RowW'(expire_len_q)))
-  else $error("R beat delivered into a row of an expired read");
+                           && 32'(RowW'(deliver_row - expire_next_q)) + 32'(expire_done)
+                              <= 32'(expire_len_q)))
+  else $error("R beat delivered into a row an expired read owes");
+
+  // Read ID that last requested each row, kept apart from the ID pool
+  logic [Rows-1:0][IdW-1:0] row_owner_q;
+  logic [Rows-1:0]          expire_stray;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (2'(i) <= req_i.beats_m1) begin
+          row_owner_q[RowW'(req_i.row)+RowW'(i)] <= alloc_id;
+        end
+      end
+    end
+  end
+
+  // A row set in error other than by its own beat must belong to the
+  // expired read, be pending, and lie in the part of its burst not yet
+  // delivered
+  always_comb begin
+    for (int unsigned j = 0; j < Rows; j++) begin
+      expire_stray[j] = err_d[j] && !err_q[j] && !(deliver_valid && deliver_row == RowW'(j))
+                        && !(expire_valid_q && pend_q[j] && row_owner_q[j] == expire_id_q
+                             && RowW'(RowW'(j) - expire_row_q) >= RowW'(expire_done)
+                             && RowW'(RowW'(j) - expire_row_q) <= RowW'(expire_len_q));
+    end
+  end
+
+  a_expire_rows_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expire_stray == '0)
+  else $error("expiry marks rows %h outside the read's undelivered part", expire_stray);
+
+  for (genvar i = 0; i < 4; i++) begin : gen_expire_asserts
+    a_expire_owed_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        expire_valid_q && expire_owed[i] |-> pend_q[expire_next_q+RowW'(i)])
+    else $error("expired read owes row %0d, which has no read pending", expire_next_q + RowW'(i));
+  end
 
   a_skip_rows_unread :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

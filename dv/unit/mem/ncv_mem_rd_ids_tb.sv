@@ -37,6 +37,7 @@ module ncv_mem_rd_ids_tb;
   logic                     expire_valid;
   logic    [       IdW-1:0] expire_id;
   logic    [      RowW-1:0] expire_row;
+  logic    [      RowW-1:0] expire_next;
   rob_id_t                  expire_rob_id;
   flush_t                   flush;
   logic    [WdogLimitW-1:0] wdog_limit;
@@ -78,6 +79,7 @@ module ncv_mem_rd_ids_tb;
       .expire_valid_o (expire_valid),
       .expire_id_o    (expire_id),
       .expire_row_o   (expire_row),
+      .expire_next_o  (expire_next),
       .expire_rob_id_o(expire_rob_id),
       .flush_i        (flush),
       .epoch_i        (epoch),
@@ -244,6 +246,8 @@ module ncv_mem_rd_ids_tb;
       if (expire_valid) begin
         check(ref_state[expire_id] == RefBusy, "expiry reported for a busy ID");
         check(int'(expire_row) == int'(ref_row[expire_id]), "expiry names the ID's row");
+        check(int'(expire_next) == int'((ref_row[expire_id] + ref_beat[expire_id]) % 64),
+              "expiry names the ID's next row");
         check(expire_rob_id == ref_rob[expire_id], "expiry names the owner");
         ref_state[expire_id] = RefQuarantined;
         if (int'(expire_id) == int'(want_id)) begin
@@ -291,9 +295,11 @@ module ncv_mem_rd_ids_tb;
     check_pool("after drain");
   endtask
 
-  // Counterexample "unit reset clears quarantine" of the axi_ids model
+  // Counterexample "unit reset clears quarantine" of the axi_ids model. One
+  // beat arrives first, so the expiry names the row after it as next.
   task automatic case_quarantine_survives_unit_reset();
     alloc(16, 6'd7, id_a);
+    r_beat(id_a, 1'b0);
     wait_expiry(limit_cycles, id_a, waited);
     check(waited < limit_cycles, "watchdog expired the read");
     check(waited >= limit_cycles / 2 - 2, $sformatf(
