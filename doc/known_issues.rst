@@ -458,6 +458,42 @@ of them fails a test today.
        without it (``doc/verification_plan.rst`` section 1). W beats taken
        before their AW are still covered only by the default mode, and the
        unit seldom offers them.
+   * - Load row return
+     - A walked load passes the rows of an inactive segment only once no
+       read can still fill them. The rule for rows at or past a fault relies
+       on the address unit sending no read behind a fault notice other than
+       the body of a poisoned burst, and none after a load's last request.
+       ``a_freed_not_owed`` and ``a_read_into_taken_row`` check this in
+       simulation only. A slow read of a masked-off block now holds the walk
+       until it returns, and a faulting strided load or gather reports only
+       when the reads sent ahead of its fault have returned or expired.
+   * - Row reuse in random runs
+     - ``row_reuse_random`` mixes masked, strided, segment and indexed loads
+       with read latencies of 20 to 300 cycles, but in about 90 runs on the
+       RTL before the row return rule it never reached a reused row, because
+       the free physical registers limit the loads in flight. Only the
+       directed ``row_reuse_*`` tests and the memory unit cases
+       ``row_return_masked``, ``row_return_fault`` and
+       ``expiry_reused_rows`` reach it.
+   * - Expiry of a partly delivered read
+     - An expired read marks the rows from its next row to the end of its
+       burst without looking at their pending bits, because every row a
+       read still owes is pending. ``a_expire_owed_pending`` checks this in
+       simulation, and no proof covers it.
+   * - Memory idle and an AR taken in its first cycle
+     - An AR accepted in the cycle it is first offered leaves ARVALID high
+       for that cycle while ``mem_idle_o`` can still be high, because the
+       read ID shows as busy only from the next edge. A host that reaches
+       memory idle with kill-all (``doc/interface.rst`` section 11) cannot
+       meet such an AR, because the kill drops the request of a killed load
+       in the kill cycle. A unit reset without kill-all in that cycle could
+       withdraw the AR.
+   * - Unit reset during a handshake
+     - BREADY and RREADY fall with the asynchronous assertion of
+       ``rst_ni``. If the reset is asserted within a cycle in which a B or R
+       handshake is under way, wire skew can make the port and the entry
+       register disagree at that edge. A host asserts the unit reset away
+       from a response handshake to avoid it.
    * - Store bandwidth
      - The requirements set no target for a copy loop or for stores that
        share a 32-byte block, and ``bw_copy`` and ``bw_vse64_shared`` print

@@ -110,6 +110,7 @@ module ncv_mem
   logic    hold_checked_q;
   logic    load_wait;
   logic    gather_hold;
+  logic    ar_offered;
 
   // Transfers of flushed instructions are taken and dropped
   assign xfer_rob = lsu_req_i.is_insn ? lsu_req_i.insn.rob_id : lsu_req_i.req.rob_id;
@@ -398,7 +399,12 @@ module ncv_mem
   // --------------------------------------------------------------------------
 
   assign quarantined_o = QuarCountW'(rd_quarantined) + QuarCountW'(wr_quarantined);
-  assign mem_idle_o    = rd_idle && wr_idle && st_idle;
+
+  // A read request at the channel can leave as ARVALID in its own cycle,
+  // before the read engine registers it, so it keeps memory idle low. The
+  // term is taken before the flush compare to keep mem_idle_o near flops.
+  assign ar_offered = lsu_req_valid_i && !lsu_req_i.is_insn && !lsu_req_i.req.is_store && ld_req_ar;
+  assign mem_idle_o = rd_idle && wr_idle && st_idle && !ar_offered;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -484,11 +490,10 @@ module ncv_mem
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> 32'(ar_id) < ReadIds)
   else $error("ARID out of range");
 
-  // An AR or AW left waiting at an edge is outstanding at the next, so a
-  // unit reset allowed by mem_idle_o would withdraw it
+  // An AR or AW on the bus is outstanding, so a unit reset allowed by
+  // mem_idle_o would withdraw it
   a_idle_no_ar :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid && !axi_rsp_i.ar_ready |=> !mem_idle_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> !mem_idle_o)
   else $error("memory idle with an AR waiting");
 
   a_idle_no_aw :
