@@ -480,14 +480,6 @@ of them fails a test today.
        burst without looking at their pending bits, because every row a
        read still owes is pending. ``a_expire_owed_pending`` checks this in
        simulation, and no proof covers it.
-   * - Memory idle and an AR taken in its first cycle
-     - An AR accepted in the cycle it is first offered leaves ARVALID high
-       for that cycle while ``mem_idle_o`` can still be high, because the
-       read ID shows as busy only from the next edge. A host that reaches
-       memory idle with kill-all (``doc/interface.rst`` section 11) cannot
-       meet such an AR, because the kill drops the request of a killed load
-       in the kill cycle. A unit reset without kill-all in that cycle could
-       withdraw the AR.
    * - Unit reset during a handshake
      - BREADY and RREADY fall with the asynchronous assertion of
        ``rst_ni``. If the reset is asserted within a cycle in which a B or R
