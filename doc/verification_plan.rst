@@ -46,6 +46,13 @@ The harness contains the following models.
        cycles after the handshake of its own AW and holds AWREADY low for 0
        to N cycles after every AW handshake, so W waits behind its AW and AW
        waits while W is offered. Both delays are drawn from the test seed.
+       Directed tests can also hold chosen reads (by address or ARID, or
+       after the first beats of a burst) while the others keep their
+       latency, hold and release B responses one at a time per ID, hold
+       ARREADY or AWREADY low while W beats are still taken ahead of their
+       AW, and apply write data at the B handshake. A released response
+       stays valid through a unit-only reset, because the interconnect is
+       not reset with the unit.
    * - MMU
      - Page table with 4 KiB, 2 MiB and 1 GiB pages, random latency, page
        faults, access faults, permission faults and random TLB flushes.
@@ -310,7 +317,7 @@ was checked with ``make test`` on commit 0cbe9ad, where that row passes and
 =======
 
 The following table lists every test of ``dv/tests/tests.tsv`` and what it
-checks. Rows that differ only in the seed share a line.
+checks. Rows that differ only in the seed or the plusargs share a line.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -590,10 +597,10 @@ checks. Rows that differ only in the seed share a line.
    * - ``lost_write_chained``
      - As ``lost_write``, with a store that overlaps the first one right
        behind it. Its write must take the same AWID and waits behind the
-       withheld response. One or two ``WR_TIMEOUT`` events are accepted,
-       because the RAS registers specification does not say whether the
-       time-out of one ID with two writes counts once or twice, and both
-       late B responses must count as ``LATE_RSP``.
+       withheld response. Exactly one ``WR_TIMEOUT`` must be counted,
+       because an expired write ID counts once however many writes it owes
+       (RAS registers specification, section 4), and both late B responses
+       must count as ``LATE_RSP``.
    * - ``poison_mask``
      - Double-bit flip in one word of v0 under masked ``vle8.v``,
        ``vse8.v``, ``vlse8.v``, ``vsse8.v`` and ``vle16.v``: cause 19 at the
@@ -643,6 +650,90 @@ checks. Rows that differ only in the seed share a line.
      - Segment stores and loads of every addressing mode and fault-only-first
        segment loads whose first fault falls inside a segment, as described
        below
+   * - ``late_b_unit_reset``, ``late_b_unit_reset_w_hold_s2``
+     - Two overlapping ``vse64.v`` on one AWID expire with their B responses
+       held and count exactly one ``WR_TIMEOUT``. In each of four rounds the
+       first late B is offered from the first cycle of a unit-only reset of
+       3 to 6 cycles and must not be taken before BREADY rises, and the
+       second follows. Both count ``LATE_RSP``, none counts ``UNEXP_RSP``,
+       ``QUARANTINED`` stays 1 until the second, and the log and interrupt
+       are checked (``late_b_unit_reset_w_hold_s2`` at seed 2 with
+       ``+w_hold=8``).
+   * - ``late_b_unit_reset_reuse``,
+       ``late_b_unit_reset_reuse_w_hold_s2``
+     - As ``late_b_unit_reset`` with the second late B held back, followed
+       by a store to a block X and a load of X. The interconnect applies
+       write data with the B and returns the old B first. The store must
+       avoid the quarantined AWID, the load must not read X before the
+       store's own B, ``mem_idle_o`` must stay low until that B, and the
+       loaded register is compared with the model.
+   * - ``late_r_unit_reset``
+     - A 128-byte ``vle64.v`` whose reads are lost expires, counts one
+       ``RD_TIMEOUT`` per read and traps with a load access fault at element
+       0. The late bursts are offered from the first cycle of a unit-only
+       reset of 3 to 6 cycles. No beat may be taken before RREADY rises,
+       each burst counts one ``LATE_RSP`` and the quarantine ends with the
+       last.
+   * - ``row_reuse_held``
+     - The read of a ``vlseg2e32.v`` whose first block is masked off is held
+       while a ``vlse64.v`` at LMUL 8 takes 64 single-beat reads, and that
+       load's read of element 60 is held too. No load may be reported before
+       the R beats of its active blocks, and the ``vse64.v`` of the strided
+       load's group must equal memory at b + 128 i.
+   * - ``row_reuse_inactive_segment_strided``,
+       ``row_reuse_inactive_segment_unit``,
+       ``row_reuse_inactive_unit_strided``,
+       ``row_reuse_inactive_strided_strided``,
+       ``row_reuse_inactive_strided_unit``
+     - Every read of an older load with inactive leading elements is held
+       until younger loads have asked for 68 more beats, enough to take
+       every row of the load buffer, or for 300 cycles. The name gives the
+       older load (``segment`` a ``vlseg2e32.v``, ``unit`` a ``vle64.v``,
+       ``strided`` a ``vlse32.v``), then the younger ones (``strided`` three
+       ``vlse64.v`` at LMUL 8, ``unit`` a run of ``vle64.v``). In
+       ``segment_unit``, ``unit_strided`` and ``strided_unit`` the younger
+       read that can first take a row of the older load is answered after
+       400 cycles. Reports are checked against the R beats as in
+       ``row_reuse_held``, and every younger load is stored and compared
+       with memory.
+   * - ``row_reuse_random_s1``, ``row_reuse_random_s2``,
+       ``row_reuse_random_s3``
+     - 400 masked unit-stride, strided and segment loads, gathers and
+       stores, with runs of clear mask bytes so that whole blocks are
+       inactive, and one read in twenty answered after 250 to 300 cycles.
+       Every load is stored and compared with the model. The test does not
+       check that a row is reused.
+   * - ``idle_ar_held``
+     - ARREADY is held low while the read of a ``vle64.v`` expires at
+       ``WDOG_LIMIT`` 1 and the load traps with a load access fault at
+       element 0. For 600 cycles ARVALID must stay high and unchanged and
+       ``mem_idle_o`` low, with one ``RD_TIMEOUT`` and one ID quarantined.
+       Once the AR is taken, its late response must count ``LATE_RSP`` and
+       end the quarantine.
+   * - ``idle_ar_held_unit_reset``
+     - As ``idle_ar_held``, with a 4-cycle unit-only reset in the first cycle
+       of memory idle. ARVALID must not fall without a handshake, and once
+       the AR is taken ``QUARANTINED`` and ``UNEXP_RSP`` must read 0.
+   * - ``idle_aw_held``
+     - A ``vse64.v`` at ``WDOG_LIMIT`` 1 whose two W beats are taken while
+       AWREADY is held low. For 600 cycles AWVALID must stay high and
+       ``mem_idle_o`` low. Once the AW is taken, memory must hold the store,
+       every ``WR_TIMEOUT`` must be matched by a ``LATE_RSP`` and no ID may
+       stay quarantined.
+   * - ``idle_aw_held_unit_reset``
+     - As ``idle_aw_held``, with a 4-cycle unit-only reset in the first cycle
+       of memory idle and a ``vse64.v`` of another register to a second
+       block after it. The W beats taken before the reset pair with the
+       first AW the interconnect takes, so each block must hold its own
+       store's data, and no ID may stay quarantined.
+   * - ``expire_rows_reused``
+     - A masked ``vle64.v`` (L0) whose beats 2 and 3 hold only inactive
+       elements delivers beats 0 and 1 and pauses past the expiry of its
+       ARID at ``WDOG_LIMIT`` 16. Seven ``vlse64.v`` and a ``vle64.v`` take
+       the other rows of the load buffer, and a two-beat ``vle64.v`` (L6)
+       the rows that L0 has freed. In five rounds of filler and L6 latency
+       no load may trap, every destination must match the model, and
+       ``RD_TIMEOUT`` and ``LATE_RSP`` must each count L0's read once.
 
 The tests from ``mem_matrix_strided_s1`` to ``poison_store_forms`` store the
 destination group of every load to its own place in memory right after the
@@ -802,9 +893,17 @@ make target that runs each one.
      - Memory engines against a byte-level reference (load hold, faults,
        watchdog, memory idle, ``flush_ring_wrap``,
        ``store_flush_accounting``, lost reads that expire under R traffic in
-       ``read_expiry``), at the default configuration and again at the
-       reduced one of microarchitecture section 9.8, and the read and write
-       ID pools
+       ``read_expiry``, rows returned to the ring while a read into them is
+       owed in ``row_return_masked`` and ``row_return_fault``, late
+       responses offered across a unit-only reset in ``reset_late_rsp``, an
+       AR or AW held past its ID's expiry in ``ar_held_expiry`` and
+       ``aw_held_expiry``, and an expired read whose delivered rows a
+       younger load has taken in ``expiry_reused_rows``), at the default
+       configuration and again at the reduced one of microarchitecture
+       section 9.8, and the read and write ID pools. The bench fails
+       whenever ``mem_idle_o`` is high while an AR or AW offered at the
+       previous edge was not taken, and whenever RREADY or BREADY is high
+       in a unit-only reset.
    * - ``unit-perm``
      - ``perm_tb``, ``fadd_tb``
      - Random permutation, mask, slide, reduction and flush runs against
@@ -1181,16 +1280,14 @@ taken.
 6 Formal proofs
 ===============
 
-``make formal`` runs the SymbiYosys proofs of ``formal/``. Each proof places
-one unit at a reduced size in a wrapper that compares it with a reference
-written from the interface description, and ``formal/README.rst`` describes
-the wrappers, their invariants, their limits and the time of each proof.
-Every proof must be decided. A failed, bounded or undecided proof, an error
-or a run past the time limit fails the target. The following table lists the
-proof files. Every one of their 17 proofs passed in ``make formal`` on commit
-10190aa, and again in the CI run of section 2 on commit 4ebd21f. The proof
-files, their wrappers and the RTL files they read are the same on commit
-e9315d9.
+``make formal`` runs the SymbiYosys proofs of ``formal/``. The ID pool,
+rename and ROB proofs place one unit at a reduced size in a wrapper that
+compares it with a reference written from the interface description. The two
+entry proofs place a whole memory engine at its default configuration.
+``formal/README.rst`` describes the wrappers, their invariants, their limits
+and the time of each proof. Every proof must be decided. A failed, bounded
+or undecided proof, an error or a run past the time limit fails the target.
+The following table lists the proof files.
 
 .. list-table:: Proof files
    :header-rows: 1
@@ -1200,6 +1297,10 @@ e9315d9.
      - Unit and size
      - Engine
      - Result
+   * - ``rd_entry.sby``
+     - ``ncv_mem_rdeng`` with its ID pool, default configuration
+     - abc pdr
+     - unbounded
    * - ``rd_ids.sby``, ``rd_ids_progress.sby``
      - ``ncv_mem_rd_ids``, 4 IDs, 2-bit rows
      - abc pdr
@@ -1217,6 +1318,10 @@ e9315d9.
      - ``ncv_rob``, 4 entries
      - abc pdr
      - unbounded
+   * - ``wr_entry.sby``
+     - ``ncv_mem_wreng`` with its ID pool, default configuration
+     - abc pdr
+     - unbounded
    * - ``wr_ids.sby``, ``wr_ids_progress.sby``
      - ``ncv_mem_wr_ids``, 2 IDs, 4 writes, 1-bit region, 2-bit mask
      - abc pdr
@@ -1225,6 +1330,24 @@ e9315d9.
      - as ``wr_ids.sby``
      - smtbmc yices
      - covers, depth 20
+
+The files hold 19 proofs, the ten tasks of ``rename_freelist.sby`` counted
+one by one. All 19 passed in ``make formal FORMAL_JOBS=2`` on commit 7b9937f.
+On commit ae033a7, which added the entry proofs and changed the reset
+assumption of the ID proofs, the eight memory proofs passed when run on
+their own. ``ncv_mem_rd_ids`` and ``ncv_mem_rdeng``, which the read proofs
+read, changed after 7b9937f in commit 1888dfe, and the proofs were not run
+on that change.
+
+Besides the interface rules, the ID proofs assume one rule of the engine in
+front of their pool, that a response reaches the pool in a unit-only reset
+only in its first cycle, from a handshake at the port just before the reset.
+``wr_entry.sby`` and ``rd_entry.sby`` prove this rule on the whole write and
+read engine, with BREADY and RREADY low in the reset and the entry register
+loaded exactly in the cycle after a port handshake, and also the ready holds
+that the progress proofs assume. The ID proofs therefore cover a late
+response taken just before a unit reset. ``rd_entry.sby`` also proves that
+an AR waiting for ARREADY keeps the read engine from reporting idle.
 
 The register ownership proof is the one of ``rename_freelist.sby``. It shows
 for the reduced rename stage that in every reachable state every physical
@@ -1274,7 +1397,9 @@ The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
 
 The read-out and the gather walk of ``ncv_mem`` changed after that run (the
 row release of section 2). Of the rows on those files only 59 and 60 were
-run again.
+run again. The read-out, the gather walk, the load table and both engines
+changed again later, and row 65 of ``targeted.tsv`` was realigned with its
+line, without a mutant run on those changes.
 
 8 Lint
 ======
