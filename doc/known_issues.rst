@@ -22,26 +22,6 @@ The following table lists the failing tests and the reason for each.
      - A stream of vle64.v at LMUL 2 keeps at most 16 reads outstanding. A
        load is one four-beat burst, and the 32 free physical registers hold 16
        such loads in flight. One vluxei64.v at LMUL 8 reaches 48.
-   * - ``idle_ar_held``
-     - ``mem_idle_o`` is high while ARVALID waits for ARREADY, from the
-       first cycle of the wait, so an AR not yet accepted is not counted as
-       outstanding.
-   * - ``idle_ar_held_unit_reset``
-     - Same fault. The unit reset taken on ``mem_idle_o`` drops ARVALID
-       without a handshake, the interconnect never sees the read, and its ID
-       stays quarantined (``QUARANTINED`` 1).
-   * - ``idle_aw_held``
-     - ``mem_idle_o`` rises while AWVALID waits for AWREADY, once the AWID
-       has expired (31 cycles into the wait at ``WDOG_LIMIT`` 1).
-   * - ``idle_aw_held_unit_reset``
-     - Same fault. The unit reset drops AWVALID after both W beats were
-       taken, so the interconnect pairs them with the next store's AW. B
-       receives v8's data, A keeps its old bytes and the AWID stays
-       quarantined.
-   * - ``expire_rows_reused``
-     - L0's read expires with only inactive elements owed while the
-       two-beat read of L6 is pending, and L6's first beat then fires
-       ``a_deliver_pending`` (R beat for a row with no read outstanding).
 
 2 Features not yet verified
 ===========================
