@@ -689,8 +689,8 @@ store.
 Its assertion is asynchronous and its release is synchronized inside the
 unit. While it is asserted every valid and ready output is low, and no port
 accepts a transfer. After release, the APB port accepts an access in the
-first cycle. BREADY rises at the second rising edge of ``clk_i`` after the
-release and RREADY at the third. Dispatch waits until the register file has
+first cycle. BREADY and RREADY rise at the third rising edge of ``clk_i``
+after the release. Dispatch waits until the register file has
 been cleared.
 
 ``axi_rst_ni`` resets the quarantine state of the AXI IDs. It must be asserted

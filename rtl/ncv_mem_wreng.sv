@@ -191,8 +191,9 @@ module ncv_mem_wreng
   // response port off their update logic. The valid flag is reset with the
   // bus, so a response taken in the cycle before a unit-only reset still
   // frees its quarantined ID. The register takes a response only with the
-  // BREADY it drives, which is low in a unit reset, because the quarantine
-  // keeps counting through the reset.
+  // BREADY it drives, which a flop on the unit reset holds low through the
+  // reset, because the quarantine keeps counting through it.
+  logic           b_ready_q;
   logic           b_hold;
   logic           b_take;
   logic           b_valid_q;
@@ -200,7 +201,15 @@ module ncv_mem_wreng
   logic [    1:0] b_resp_q;
   logic           ids_idle;
 
-  assign b_ready_o = rst_ni && !b_hold;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+    end else begin
+      b_ready_q <= 1'b1;
+    end
+  end
+
+  assign b_ready_o = b_ready_q && !b_hold;
   assign b_take    = b_valid_i && b_ready_o;
 
   always_ff @(posedge clk_i or negedge axi_rst_ni) begin
