@@ -1397,6 +1397,14 @@ outstanding writes. A response for a free ID is dropped and counted as
 unexpected. A kill sets the busy read IDs of killed loads draining, and they
 return to the pool when their last beat arrives.
 
+The pools and the quarantine are reset only with the interconnect. BREADY and
+RREADY come from flops that the unit reset clears, and the B and R entry
+registers take a response only in a cycle of a handshake at the port, so no
+response reaches a pool during a unit reset. An AR or AW that waits for its
+ready keeps ``mem_idle_o`` low, and so does a read request at the channel,
+which can leave as ARVALID in its own cycle. A unit reset therefore never
+withdraws an address from the bus.
+
 Each pool reports one expiry per cycle, lowest ID first. The read pool picks
 among busy IDs before the kill compare, and a picked ID whose load is killed
 in that cycle is quarantined without a report. The write pool reports only
