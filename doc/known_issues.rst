@@ -196,9 +196,10 @@ instruction of the V extension that the interface calls legal executes.
        from random initial state and the Icarus reset check from unknown
        state (``syn/README.rst`` section 6.5). The unit testbench and the
        reset check pass on every unit netlist that has a testbench, that of
-       ``ncv_mem`` of the present RTL (commit 275f6f3) and the others of the
-       RTL of commit cdbc252, whose sources of those units are the present
-       ones. ``ncv_vrf`` has no testbench and is given the reset check only.
+       ``ncv_mem`` of the RTL of commit 275f6f3 and the others of the RTL of
+       commit cdbc252, whose sources of those units are the present ones.
+       The memory unit has changed since commit 275f6f3, and its present
+       netlist has not been run. ``ncv_vrf`` has no testbench and is given the reset check only.
        ``make gate-top-sim`` passes ``kernel_unit_stride_add`` on the linked
        netlist of the RTL of commit cdbc252, and so do the other eight
        ``kernel_*`` tests run by hand on its model. ``make gate-top-xinit``
@@ -259,12 +260,11 @@ rows of ``make test`` on commit e9315d9.
        from the flush output of ``ncv_rob`` into the free row count of
        ``ncv_mem``. The paths of the unbuffered reset are left out
        (section 3). The linked run has not been repeated since the head
-       record of the load table was given a reset (commit 275f6f3). Two unit
-       runs show negative slack from an input at the full 750 ps input
-       budget, ``ncv_issue`` (-160.2 ps, to an output that the whole design
-       leaves unloaded) and ``ncv_mem`` (-138.6 ps on commit 275f6f3, from
-       ``flush_i`` to ``axi_req_o``, which in the whole design starts at a
-       register of ``ncv_rob``). Only the linked run signs off the clock.
+       record of the load table was given a reset (commit 275f6f3) and the
+       memory unit changed after it. ``make synth UNIT=ncv_mem`` on commit
+       7525467 meets with 115.8 ps at WC. One unit run shows negative slack
+       from an input at the full 750 ps input budget, ``ncv_issue``
+       (-160.2 ps, to an output that the whole design leaves unloaded). Only the linked run signs off the clock.
        After placement ``ncv_ras``, ``ncv_dispatch``, ``ncv_rename``, the
        reduced ``ncv_rob`` and ``ncv_agu`` and the modules of
        ``syn/README.rst`` section 6.3 are timed. All of them meet except

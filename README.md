@@ -114,8 +114,8 @@ a time and times the linked netlist, and `make gate UNIT=<unit>` runs a
 unit testbench and a reset check from unknown state on a unit netlist).
 These do not run in CI. The unit testbench and the reset check pass on
 every unit netlist that has a testbench (all but `ncv_vrf`, which passes the
-reset check). `make gate-top-sim` passes a top-level test on the linked
-netlist, and `make gate-top-xinit` passes the reset check on it. The linked
-netlist was built from the RTL of commit cdbc252, before the head record of
-the load table in `ncv_mem` was given a reset (`syn/README.rst` section 6.5,
-which gives the commit of each run).
+reset check), for `ncv_mem` on a netlist of earlier RTL. `make gate-top-sim`
+passes a top-level test on the linked netlist, and `make gate-top-xinit`
+passes the reset check on it. The linked netlist was built from the RTL of
+commit cdbc252, and the memory unit has changed since (`syn/README.rst`
+section 6.5, which gives the commit of each run).
