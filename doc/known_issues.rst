@@ -214,7 +214,7 @@ instruction of the V extension that the interface calls legal executes.
 The following table gives each target of the requirements with its
 measured figure and the make target that measured it. The bandwidth, FMA
 chain, kill, gather and reads-outstanding figures were measured by their
-rows of ``make test`` on commit e9315d9.
+rows of ``make test`` on commit 7525467.
 
 .. list-table:: Targets
    :header-rows: 1

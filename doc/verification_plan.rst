@@ -1089,7 +1089,7 @@ backpressure), with the host committing in the completion cycle.
 ``kill_latency`` and ``reads_outstanding`` answer every read after 400
 cycles, so that the reads stay outstanding. Each figure is printed by its row
 of ``make test``, and the results below were measured by those rows on commit
-e9315d9. The following table gives the definition of each figure, its target
+7525467. The following table gives the definition of each figure, its target
 and that result.
 
 .. list-table:: Targets
@@ -1141,7 +1141,7 @@ so its first appearance identifies it.
 
 The following rows print a figure for which the requirements set no target.
 They use the memory mode of the targets and pass when their results match
-the model. The results below were measured by those rows on commit e9315d9.
+the model. The results below were measured by those rows on commit 7525467.
 
 .. list-table:: Reported figures
    :header-rows: 1
