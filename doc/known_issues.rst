@@ -271,7 +271,7 @@ rows of ``make test`` on commit 7525467.
        ``ncv_ialu_alu_lane`` and ``ncv_mem_wr_ids`` (section 3).
    * - Mutants
      - 64 of 65 killed
-     - ``make mutants`` in ``bash .ci/run`` on commit 4ebd21f, 1,800 s at
+     - ``make mutants`` in ``bash .ci/run`` on commit 7525467, 1,874 s at
        six jobs. Every row of ``targeted.tsv`` is killed. Row 25 of
        ``table.tsv`` survives and is waived as equivalent. It is proved
        sequentially equivalent at the product configuration by ``make

@@ -275,13 +275,13 @@ as failed but does not fail the build. Any other failure, build error,
 crash or time-out fails the build. A single test is run with
 ``python3 dv/run_tests.py --only REGEX --no-build`` after ``make sim``.
 
-``bash .ci/run`` on a clean clone of commit 4ebd21f, with an empty HOME,
-passed in 44 minutes 27 seconds on an eight-core machine that was also
-running synthesis, a gate-level build and a second test run, with a load of
-11 to 15. The parts took the times below, read from the run's log and the
-time stamps of its build folders.
+``bash .ci/run`` on a clean clone of commit 7525467, with an empty HOME,
+passed in 48 minutes 16 seconds on a machine that was also running a
+synthesis of ``ncv_mem`` during the first ten minutes. The parts took the
+times below, read from the run's log and the time stamps of its build
+folders.
 
-.. list-table:: CI run time on commit 4ebd21f
+.. list-table:: CI run time on commit 7525467
    :header-rows: 1
    :widths: 40 20 40
 
@@ -295,23 +295,17 @@ time stamps of its build folders.
      - under 1 min
      -
    * - ``make test``
-     - 11 min
-     - 166 passed, ``reads_outstanding`` and ``mem_backpressure_waw_s610``
-       failed as listed at that commit
+     - 14 min
+     - 203 passed, ``reads_outstanding`` failed as listed
    * - ``make elab``
      - under 1 min
      -
    * - ``make formal FORMAL_JOBS=4``
      - 2 min
-     - 17 of 17 passed, 91 s of proofs
+     - 19 of 19 passed, 110 s of proofs
    * - ``make mutants MUTANT_JOBS=6``
-     - 30 min
-     - 1,800 s, 64 of 65 killed, row 25 waived
-
-The later fix of the read-out's row release (``mem_backpressure_waw_s610``)
-was checked with ``make test`` on commit 0cbe9ad, where that row passes and
-``reads_outstanding`` is the one listed failure, and with mutant rows 59 and
-60, which it touches.
+     - 31 min
+     - 1,874 s, 64 of 65 killed, row 25 waived
 
 3 Tests
 =======
@@ -1376,7 +1370,7 @@ both tables are waived, each with its reason. The drawing rules, the tests
 of each unit and the per-row results are given in ``dv/mutants/README.rst``.
 
 The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
-``bash .ci/run`` on commit 4ebd21f, both tables whole.
+``bash .ci/run`` on commit 7525467, both tables whole.
 
 .. list-table:: Mutation results
    :header-rows: 1
@@ -1388,18 +1382,11 @@ The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
    * - ``targeted.tsv``
      - 35 of 35
      - None waived. Rows 43 and 53 are killed by the memory bench's bound
-       on a transfer that is never accepted. Of the unit tests, only the memory
-       bench case ``read_expiry`` kills rows 58, 64 and 65.
+       on a transfer that is never accepted.
    * - ``table.tsv``
      - 29 of 30
      - Row 25 survives and is waived as equivalent, the only waiver of both
        tables. ``make mutant-equiv`` proves it equivalent, outside CI.
-
-The read-out and the gather walk of ``ncv_mem`` changed after that run (the
-row release of section 2). Of the rows on those files only 59 and 60 were
-run again. The read-out, the gather walk, the load table and both engines
-changed again later, and row 65 of ``targeted.tsv`` was realigned with its
-line, without a mutant run on those changes.
 
 8 Lint
 ======
