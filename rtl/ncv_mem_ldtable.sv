@@ -101,6 +101,7 @@ module ncv_mem_ldtable
   logic                     hdr_take;
   logic       [LdSlots-1:0] last_seen_q;
   logic       [        6:0] rows_q        [  LdSlots];
+  logic       [LdSlots-1:0] took_q;
   ld_fault_t  [LdSlots-1:0] chan_fault_q;
   slot_t                    head_q;
   slot_vec_t                head_bit_q;
@@ -120,8 +121,10 @@ module ncv_mem_ldtable
   assign cur_slot    = tail_q - slot_t'(1);
   assign new_slot    = tail_q;
 
-  // Rows taken per load, modulo 128. A load's first rows can be taken in
-  // the cycle its header is accepted.
+  // Rows taken per load, modulo 128, and whether the load has taken any.
+  // A strided load can take a multiple of 128 rows, so the count never
+  // stands for the flag. A load's first rows can be taken in the cycle its
+  // header is accepted.
   slot_t alloc_slot;
 
   assign alloc_slot = hdr_take ? new_slot : cur_slot;
@@ -129,10 +132,12 @@ module ncv_mem_ldtable
   always_ff @(posedge clk_i) begin
     if (hdr_take) begin
       rows_q[new_slot]  <= '0;
+      took_q[new_slot]  <= 1'b0;
       start_q[new_slot] <= alloc_total_q;
     end
     if (alloc_valid_i) begin
       rows_q[alloc_slot] <= (hdr_take ? 7'd0 : rows_q[alloc_slot]) + 7'(alloc_count_i);
+      took_q[alloc_slot] <= 1'b1;
     end
   end
 
@@ -450,7 +455,7 @@ module ncv_mem_ldtable
   // takes no rows, and a gather's closing skip, name the row tail instead,
   // which can be a live row when the ring is full, so they mark nothing.
   assign skip_rows_o = req_valid_i && req_i.skip && !cur_indexed_q
-                       && (rows_q[cur_slot] != '0 || alloc_valid_i);
+                       && (took_q[cur_slot] || alloc_valid_i);
 
   // ==========================================================================
   // Outputs
