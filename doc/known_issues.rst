@@ -444,7 +444,10 @@ of them fails a test today.
        on the address unit sending no read behind a fault notice other than
        the body of a poisoned burst, and none after a load's last request.
        ``a_freed_not_owed`` and ``a_read_into_taken_row`` check this in
-       simulation only. A slow read of a masked-off block now holds the walk
+       simulation only. A skip marks its rows only for a load that has
+       taken rows, which relies on the address unit taking them at least
+       one cycle before the skip reaches the load table
+       (``a_skip_rows_taken``, simulation only). A slow read of a masked-off block now holds the walk
        until it returns, and a faulting strided load or gather reports only
        when the reads sent ahead of its fault have returned or expired.
    * - Row reuse in random runs
@@ -477,3 +480,9 @@ of them fails a test today.
        slower one because its 85 stores that cross a 128-byte boundary take
        two writes each, 426 writes against 341, and not because stores that
        share a block wait for each other.
+   * - Store address queue size
+     - The elaboration check accepts any ``store_addr_entries`` that is a
+       multiple of 128 and at least 512, but the queue pointers wrap at the
+       next power of two. At 640 entries the memory unit bench stops in
+       ``store_load_apart`` with the RAM assertion "write address 640 out of
+       range". Only powers of two (512 in ``NcvCfg``) work.

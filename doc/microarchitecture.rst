@@ -910,7 +910,13 @@ The row states (pending, filled, in error, skipped) are registered, and the
 read-out selects from them. A row is pending from the AR of its read until
 its beat arrives or the read expires. A skip request of a strided or
 unit-stride load marks its rows skipped, because no read will come for
-them. The registered R beat reaches the select only through its
+them. The address unit takes those rows at least one cycle before the
+request reaches the load table. A load that has taken no rows names the
+row tail in its skip, which can be a live row when the ring is full, so
+its skip marks nothing. Each load table entry holds a flag that its load
+has taken a row, and the marking tests that flag. The per-load row count
+is kept modulo 128 and reads zero after 128 rows of a long strided load,
+so it never stands for the flag. The registered R beat reaches the select only through its
 row, looked up by ID and compared with the one or two rows of the beat the
 read-out waits for. The byte selection and the fault search use the
 registered error state alone, so an R beat in error is selected one cycle
