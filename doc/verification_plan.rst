@@ -888,7 +888,9 @@ make target that runs each one.
        watchdog, memory idle, ``flush_ring_wrap``,
        ``store_flush_accounting``, lost reads that expire under R traffic in
        ``read_expiry``, rows returned to the ring while a read into them is
-       owed in ``row_return_masked`` and ``row_return_fault``, late
+       owed in ``row_return_masked`` and ``row_return_fault``, the skip of
+       a strided load at its 128th or 256th row, sent with the ring full
+       and no row taken in its cycle, in ``skip_ring_lap``, late
        responses offered across a unit-only reset in ``reset_late_rsp``, an
        AR or AW held past its ID's expiry in ``ar_held_expiry`` and
        ``aw_held_expiry``, and an expired read whose delivered rows a

@@ -742,6 +742,19 @@ module ncv_mem_tb
     end
   endtask
 
+  // Free rows for the next burst of a load, called at a falling edge
+  task automatic wait_rows(int id, int count);
+    int unsigned start;
+    start = cycle;
+    while (int'(lsu_rsp.rows_free) < count) begin
+      @(negedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("load %0d found no free row for 20000 cycles", id));
+        stop_at_hang();
+      end
+    end
+  endtask
+
   // Called at a falling edge. Ready is sampled just before the rising edge,
   // and the task returns at the falling edge after the transfer was taken.
   // As in the address unit, a flushed access sends nothing more, and no
@@ -882,7 +895,7 @@ module ncv_mem_tb
 
       // Rows are taken when the burst is generated, before it is sent
       if (!insns[id].is_store) begin
-        while (int'(lsu_rsp.rows_free) < n) @(negedge clk);
+        wait_rows(id, n);
         req.row = lsu_rsp.row_tail;
       end
       if (faulted && !req.fault && !req.last) begin
@@ -922,7 +935,12 @@ module ncv_mem_tb
   // Translation is the identity.
   // With flush_after set, everything is flushed in place of that request,
   // as the ROB would do, and the access stops there.
-  task automatic issue_strided(int id, int flush_after = -1);
+  // Load request row_ahead takes its row one cycle before it is sent, as
+  // the address unit's channel register allows, so that no row is taken in
+  // the cycle it goes. ahead_rows_free holds the free rows seen in between.
+  int ahead_rows_free;
+
+  task automatic issue_strided(int id, int flush_after = -1, int row_ahead = -1);
     lsu_insn_t       hdr;
     lsu_req_t        req;
     piece_t          pieces      [$];
@@ -1036,7 +1054,7 @@ module ncv_mem_tb
       end
 
       if (!insns[id].is_store) begin
-        while (int'(lsu_rsp.rows_free) < 1) @(negedge clk);
+        wait_rows(id, 1);
         req.row = lsu_rsp.row_tail;
       end
       if (faulted && !req.fault && !req.last) begin
@@ -1051,7 +1069,16 @@ module ncv_mem_tb
           req.skip  = 1'b1;
           req.paddr = '0;
         end
-        send('{is_insn: 1'b0, insn: '0, req: req}, insns[id].is_store ? 0 : 1);
+        if (n == row_ahead && !insns[id].is_store) begin
+          alloc_valid = 1'b1;
+          alloc_count = 3'd1;
+          @(negedge clk);
+          alloc_valid     = 1'b0;
+          ahead_rows_free = int'(lsu_rsp.rows_free);
+          send('{is_insn: 1'b0, insn: '0, req: req}, 0);
+        end else begin
+          send('{is_insn: 1'b0, insn: '0, req: req}, insns[id].is_store ? 0 : 1);
+        end
         if (!req.skip && !req.fault) bursts_of[id]++;
       end
       n++;
@@ -1150,7 +1177,7 @@ module ncv_mem_tb
       piece = pieces[n];
       // Rows are taken in generation order
       if (piece.live && !piece.shared) begin
-        while (int'(lsu_rsp.rows_free) < 1) @(negedge clk);
+        wait_rows(id, 1);
         piece.row = int'(lsu_rsp.row_tail);
         last_row  = piece.row;
       end else if (piece.shared) begin
@@ -2253,7 +2280,7 @@ module ncv_mem_tb
 
     for (int e = 0; e < 8; e++) begin
       if (gather && e == 6) break;
-      while (int'(lsu_rsp.rows_free) < 1) @(negedge clk);
+      wait_rows(id, 1);
       req            = '0;
       req.rob_id     = rob_id_t'(id);
       req.paddr      = PaddrW'(elem_addr(id, e, 0));
@@ -2345,6 +2372,50 @@ module ncv_mem_tb
     insns[strided].used = 1'b0;
     latency             = 20;
     wdog_limit          = 16'd8;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Skip at a multiple of 128 rows
+  // --------------------------------------------------------------------------
+
+  // vlse8.v v0.t at a 64-byte stride, one row and one single-beat read per
+  // element, with only element 128 * laps - 1 masked off, so that its skip
+  // is the load's 128th (or 256th) row. The read 63 rows below the skip is
+  // held, so the skip's row fills the ring, and the skip is sent in the
+  // next cycle with no row taken. The 72 elements behind it need more rows
+  // than the ring holds beside the skipped one, so the walk must pass it.
+  task automatic test_skip_ring_lap(int laps);
+    int id;
+    int skip_elem;
+    skip_elem                 = 128 * laps - 1;
+    wdog_limit                = 16'hffff;
+    latency                   = 40;
+
+    id                        = new_insn(1'b0, 0, 4 * laps, 64'h6e00_0000, 1'b1, 0);
+    insns[id].strided         = 1'b1;
+    insns[id].stride          = 64;
+    insns[id].vl              = skip_elem + 73;
+    insns[id].vstart          = 0;
+    insns[id].vta             = 1'b1;
+    insns[id].vma             = laps > 1;
+    insns[id].mask            = '1;
+    insns[id].mask[skip_elem] = 1'b0;
+
+    late_block[elem_addr(id, skip_elem - int'(Rows) + 1, 0)>>5] = 600;
+    ahead_rows_free = -1;
+    issue_strided(id, -1, skip_elem);
+    if (ahead_rows_free != 0) begin
+      fail($sformatf("%0d rows free after the skip of load %0d took its row, expected 0",
+                     ahead_rows_free, id));
+    end
+    wait_status(id);
+    check_load(id);
+    wait_idle();
+
+    late_block.delete();
+    insns[id].used = 1'b0;
+    latency        = 20;
+    wdog_limit     = 16'd8;
   endtask
 
   // Gathers stream behind each other, 64 elements of 8 bytes with indices
@@ -3775,6 +3846,9 @@ module ncv_mem_tb
     test_row_return_fault(1'b0);
     test_row_return_fault(1'b1);
     $display("RESULT row_return_fault errors=%0d", errors);
+    test_skip_ring_lap(1);
+    test_skip_ring_lap(2);
+    $display("RESULT skip_ring_lap errors=%0d", errors);
     test_old_wait(96);
     $display("RESULT old_wait errors=%0d", errors);
     test_old_flush(24);
