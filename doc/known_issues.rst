@@ -444,10 +444,7 @@ of them fails a test today.
        on the address unit sending no read behind a fault notice other than
        the body of a poisoned burst, and none after a load's last request.
        ``a_freed_not_owed`` and ``a_read_into_taken_row`` check this in
-       simulation only. A skip marks its rows only for a load that has
-       taken rows, which relies on the address unit taking them at least
-       one cycle before the skip reaches the load table
-       (``a_skip_rows_taken``, simulation only). A slow read of a masked-off block now holds the walk
+       simulation only. A slow read of a masked-off block now holds the walk
        until it returns, and a faulting strided load or gather reports only
        when the reads sent ahead of its fault have returned or expired.
    * - Row reuse in random runs

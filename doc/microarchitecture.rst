@@ -910,7 +910,7 @@ The row states (pending, filled, in error, skipped) are registered, and the
 read-out selects from them. A row is pending from the AR of its read until
 its beat arrives or the read expires. A skip request of a strided or
 unit-stride load marks its rows skipped, because no read will come for
-them. The address unit takes those rows at least one cycle before the
+them. The address unit takes those rows at the latest in the cycle the
 request reaches the load table. A load that has taken no rows names the
 row tail in its skip, which can be a live row when the ring is full, so
 its skip marks nothing. Each load table entry holds a flag that its load

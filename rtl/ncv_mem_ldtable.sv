@@ -451,10 +451,11 @@ module ncv_mem_ldtable
   assign req_hold_o = req_hold_q;
 
   // A skip of a strided or unit-stride load names rows the load has taken,
-  // at least one cycle earlier, and that will never be read. A load that
+  // in this cycle at the latest, and that will never be read. A load that
   // takes no rows, and a gather's closing skip, name the row tail instead,
   // which can be a live row when the ring is full, so they mark nothing.
-  assign skip_rows_o = req_valid_i && req_i.skip && !cur_indexed_q && took_q[cur_slot];
+  assign skip_rows_o = req_valid_i && req_i.skip && !cur_indexed_q
+                       && (took_q[cur_slot] || alloc_valid_i);
 
   // ==========================================================================
   // Outputs
@@ -533,11 +534,6 @@ module ncv_mem_ldtable
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       count_q != '0 |-> head_info_q == info_q[head_q])
   else $error("head record differs from the head entry");
-
-  a_skip_rows_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && req_i.skip && !cur_indexed_q && alloc_valid_i |-> took_q[cur_slot])
-  else $error("skip request of a load that takes its first rows in the same cycle");
 
   a_no_alloc_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_flush |-> !alloc_valid_i)
