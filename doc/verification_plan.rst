@@ -697,6 +697,35 @@ checks. Rows that differ only in the seed or the plusargs share a line.
        inactive, and one read in twenty answered after 250 to 300 cycles.
        Every load is stored and compared with the model. The test does not
        check that a row is reused.
+   * - ``ring_lap_skip``
+     - A ``vlse8.v`` at LMUL 4, vl 200 and a 64-byte stride takes one row
+       per element, with element 127 masked off by v0. The read of element
+       64 is answered 472 cycles after the first AR and every other one
+       after 40, so the skip of element 127 takes row 127 with the ring full.
+       The load must complete within 2000 cycles of its first AR after a
+       read of every active element, and its group must match the model
+       with the tail and element 127 undisturbed. The test also fails unless
+       the ARs up to row 127, and none past it, were sent before the held
+       read was answered.
+   * - ``ring_lap_skip_second``
+     - As ``ring_lap_skip`` at LMUL 8 and vl 400, with element 255 masked
+       off, the read of element 192 held for 400 cycles and both policies
+       agnostic, so the skip takes row 255. The 144 rows past it are more
+       than the ring can take before row 255 is freed.
+   * - ``ring_lap_skip_segment``
+     - As ``ring_lap_skip`` for a ``vlsseg2e8.v`` at vl 200 whose segments
+       start at byte 31 of a block and take two rows each. Segment 63,
+       masked off, takes rows 126 and 127 while the read of the first block
+       of segment 32 is held for 400 cycles. The limit is 3000 cycles.
+   * - ``ring_lap_random_s1``, ``ring_lap_random_s2``,
+       ``ring_lap_random_s3``
+     - Six ``vlse32.v`` at SEW 8, LMUL 2, vl 108 and a stride of -64 from 2
+       bytes below a block boundary, each in its own 8 KiB, take two rows
+       per element. Each mask is random with element 63, whose second block
+       is row 127, off and nine in ten other elements on. The policies are
+       random and every read is answered 20 to 300 cycles after its AR.
+       Each load must complete within 10000 cycles of its first AR, and its
+       group must match the model.
    * - ``idle_ar_held``
      - ARREADY is held low while the read of a ``vle64.v`` expires at
        ``WDOG_LIMIT`` 1 and the load traps with a load access fault at

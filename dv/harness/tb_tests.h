@@ -71,6 +71,10 @@ bool test_row_reuse_inactive_unit_strided(Harness &h);
 bool test_row_reuse_inactive_strided_strided(Harness &h);
 bool test_row_reuse_inactive_strided_unit(Harness &h);
 bool test_row_reuse_random(Harness &h);
+bool test_ring_lap_skip(Harness &h);
+bool test_ring_lap_skip_second(Harness &h);
+bool test_ring_lap_skip_segment(Harness &h);
+bool test_ring_lap_random(Harness &h);
 
 // Conversion, extension and RAS register tests of tb_tests_cov.cpp
 bool test_fp_special(Harness &h);

@@ -1582,4 +1582,363 @@ bool test_row_reuse_random(Harness &h) {
                           "unit-stride store", "strided store"});
 }
 
+// ----------------------------------------------------------------------------
+// Strided load with a skip at a multiple of 128 rows
+// ----------------------------------------------------------------------------
+
+namespace {
+
+constexpr unsigned kLapRows    = 128;   // per-load row counts wrap here
+constexpr unsigned kRingRows   = 64;
+constexpr uint64_t kLapHold    = 400;   // held read, cycles after its AR
+constexpr uint64_t kLapStall   = 5000;  // cycles without a completion or commit
+constexpr uint64_t kLapRegion  = 0x2000;
+constexpr unsigned kLapRandoms = 6;     // loads per random run
+
+struct LapCase {
+  std::string name;
+  unsigned    eew     = 8;
+  unsigned    nf      = 1;
+  int         lmul    = 0;  // log2, at SEW 8
+  unsigned    vl      = 0;
+  bool        vta     = false;
+  bool        vma     = false;
+  uint64_t    base    = 0;
+  int64_t     stride  = 0;
+  unsigned    reg     = 8;
+  unsigned    lap     = 1;  // the skip takes row 128 * lap - 1
+  unsigned    skip    = 0;  // masked-off segment that takes it
+  uint64_t    bound   = 0;  // first AR to completion
+  bool        random  = false;
+  double      density = 1.0;  // chance of an active segment under a random mask
+};
+
+// One block of one segment and the load buffer row that the walk gives it
+struct LapPiece {
+  unsigned segment = 0;
+  unsigned piece   = 0;
+  unsigned row     = 0;
+  uint64_t block   = 0;  // physical
+};
+
+// Pieces, mask and reads of one load
+struct LapLoad {
+  LapCase               lap;
+  size_t                index = 0;
+  std::vector<LapPiece> pieces;
+  std::vector<bool>     active;
+  std::vector<uint64_t> requested;
+  uint64_t              first_ar = 0;
+  uint64_t              last_ar  = 0;
+  unsigned              ars      = 0;
+};
+
+uint32_t vmsne_vx(unsigned vd, unsigned vs2, unsigned rs1) { return opv(0x19, IVX, vd, vs2, rs1); }
+
+// A segment takes one row per block it touches. It shares the last row of
+// the segment below only for a stride in [-64, 63] without overlap, when it
+// starts in that block.
+std::vector<LapPiece> lap_pieces(Harness &h, const LapCase &lap) {
+  const uint64_t bytes = uint64_t(lap.nf) * lap.eew / 8;
+  const uint64_t span  = uint64_t(lap.stride < 0 ? -lap.stride : lap.stride);
+  const bool     small = lap.stride >= -64 && lap.stride <= 63 && span >= bytes;
+  std::vector<LapPiece> pieces;
+  uint64_t last_block = UINT64_MAX;
+  unsigned next_row   = 0;
+  for (unsigned e = 0; e < lap.vl; e++) {
+    uint64_t start = lap.base + uint64_t(lap.stride) * e;
+    uint64_t first = start & ~uint64_t(kBeat - 1);
+    uint64_t last  = (start + bytes - 1) & ~uint64_t(kBeat - 1);
+    for (uint64_t block = first; block <= last; block += kBeat) {
+      bool     shared = small && block == first && block == last_block;
+      LapPiece piece;
+      piece.segment = e;
+      piece.piece   = unsigned((block - first) / kBeat);
+      piece.row     = shared ? next_row - 1 : next_row++;
+      piece.block   = physical(h, block);
+      pieces.push_back(piece);
+    }
+    last_block = last;
+  }
+  return pieces;
+}
+
+// Each load is followed by the store of its group. A single directed load
+// has the read of the row 63 below its skip held, so the ring is full when
+// the skip goes out. Random loads read at 20 to 300 cycles.
+bool run_ring_lap(Harness &h, const std::vector<LapCase> &laps, uint64_t release = 0) {
+  row_setup(h);
+  h.stall_cycles = kLapStall;
+  const bool directed = laps.size() == 1 && !laps[0].random;
+
+  // Old destinations
+  std::vector<ProgramEntry> program;
+  for (unsigned reg = 8; reg < 32; reg += 8) program.push_back({make(vid(reg), 8, 3, 512)});
+
+  std::vector<LapLoad> loads(laps.size());
+  std::map<uint64_t, std::vector<std::pair<size_t, size_t>>> by_block;  // load and piece
+  for (size_t n = 0; n < laps.size(); n++) {
+    LapLoad       &load_state = loads[n];
+    const LapCase &lap        = laps[n];
+    load_state.lap            = lap;
+    load_state.pieces         = lap_pieces(h, lap);
+    const unsigned lap_row    = kLapRows * lap.lap - 1;
+    unsigned       skip_row   = 0;
+    for (const LapPiece &piece : load_state.pieces)
+      if (piece.segment == lap.skip) skip_row = std::max(skip_row, piece.row);
+    std::printf("load %zu, %s: vl %u, vta %d, vma %d, base %s, stride %lld, %u rows, segment %u "
+                "masked off at row %u\n",
+                n, lap.name.c_str(), lap.vl, int(lap.vta), int(lap.vma), hex(lap.base).c_str(),
+                (long long)lap.stride, load_state.pieces.back().row + 1, lap.skip, skip_row);
+    if (skip_row != lap_row) {
+      h.checker.fail(0, "case places the skip at row " + std::to_string(skip_row) + ", not " +
+                            std::to_string(lap_row));
+      return false;
+    }
+
+    // Mask: segment skip % 256 off in each 256, or at random with skip off
+    load_state.active.assign(lap.vl, true);
+    if (lap.random) {
+      std::vector<uint8_t> mask(64, 0);
+      for (unsigned e = 0; e < 512; e++)
+        if (e != lap.skip && h.rng.chance(lap.density)) mask[e / 8] |= uint8_t(1u << (e % 8));
+      for (unsigned e = 0; e < lap.vl; e++) load_state.active[e] = mask[e / 8] >> (e % 8) & 1;
+      h.preload(kRowMasks + 64 * n, mask);
+      program.push_back({make(load(8, 0, 10, UNIT, kLumopMask), 8, 3, 512, false, false,
+                              kRowMasks + 64 * n)});
+    } else {
+      program.push_back({make(vmsne_vx(0, 24, 10), 8, 3, 512, false, false, lap.skip % 256)});
+      for (unsigned e = 0; e < lap.vl; e++) load_state.active[e] = e % 256 != lap.skip % 256;
+    }
+
+    load_state.index     = program.size();
+    ncv::Request request = make(load(lap.eew, lap.reg, 10, STRIDED, 11, false, lap.nf), 8,
+                                lap.lmul, lap.vl, lap.vta, lap.vma, lap.base, uint64_t(lap.stride));
+    ncv::Decoded decoded = ncv::decode(request.insn, request.vtype);
+    unsigned     regs    = decoded.dst.regs * decoded.nf;
+    h.checker.expect(decoded.legal && (regs == 4 || regs == 8), 0,
+                     lap.name + " is not a legal load into a group of 4 or 8 registers");
+    program.push_back({request});
+    program.push_back({make(store_whole(lap.reg, 10, regs), 64, 0, 0, false, false,
+                            kDump + 512 * n)});
+    for (size_t k = 0; k < load_state.pieces.size(); k++)
+      by_block[load_state.pieces[k].block].push_back({n, k});
+    load_state.requested.assign(load_state.pieces.size(), 0);
+  }
+  if (h.checker.failed()) return false;
+
+  // Held read at the row 63 below the skip's
+  const unsigned  lap_row  = kLapRows * laps[0].lap - 1;
+  const unsigned  held_row = lap_row - (kRingRows - 1);
+  const LapPiece *held     = nullptr;
+  size_t          held_rule = 0;
+  if (directed) {
+    for (const LapPiece &piece : loads[0].pieces)
+      if (!held && piece.row == held_row) held = &piece;
+    h.checker.expect(held && loads[0].active[held->segment], 0,
+                     "row " + std::to_string(held_row) + " belongs to no active segment");
+    if (h.checker.failed()) return false;
+    ReadHold hold;
+    hold.paddr = held->block;
+    held_rule  = h.hold_read(hold);
+  } else {
+    h.read_latency = [&h](unsigned, uint64_t, unsigned) { return unsigned(h.rng.range(20, 300)); };
+  }
+
+  ReportWatch watch;
+  watch.attach(h);
+  for (size_t n = 0; n < loads.size(); n++) {
+    std::set<uint64_t> blocks;
+    for (const LapPiece &piece : loads[n].pieces)
+      if (loads[n].active[piece.segment]) blocks.insert(piece.block);
+    watch.add(loads[n].index, blocks, "load " + std::to_string(n) + ", " + laps[n].name);
+  }
+
+  h.on_read_address = [&](unsigned, uint64_t addr, unsigned len) {
+    for (unsigned beat = 0; beat <= len; beat++) {
+      auto it = by_block.find((addr & ~uint64_t(kBeat - 1)) + uint64_t(kBeat) * beat);
+      if (it == by_block.end()) continue;
+      std::set<size_t> seen;
+      for (auto [n, k] : it->second) {
+        LapLoad &load_state = loads[n];
+        if (seen.insert(n).second) {
+          if (!load_state.first_ar) load_state.first_ar = h.cycle();
+          load_state.last_ar = h.cycle();
+          load_state.ars++;
+        }
+        if (!load_state.requested[k]) load_state.requested[k] = h.cycle();
+      }
+    }
+  };
+
+  // At the release, rows up to the skip's must be requested and none past it
+  uint64_t released   = 0;
+  unsigned short_rows = 0;
+  unsigned past_rows  = 0;
+  HoldLog  holds;
+  h.on_sample = [&]() {
+    if (directed && !released) {
+      const LapLoad  &only = loads[0];
+      const ReadHold &rule = h.read_holds[held_rule];
+      uint64_t at = release ? (only.first_ar ? only.first_ar + release : UINT64_MAX)
+                            : (rule.taken ? rule.ar_cycle + kLapHold : UINT64_MAX);
+      if (h.cycle() >= at) {
+        released = h.cycle();
+        for (size_t k = 0; k < only.pieces.size(); k++) {
+          const LapPiece &piece = only.pieces[k];
+          if (piece.row <= lap_row && only.active[piece.segment] && !only.requested[k]) short_rows++;
+          if (piece.row > lap_row && only.requested[k]) past_rows++;
+        }
+        h.release_read(held_rule);
+      }
+    }
+    watch.poll(h);
+    holds.poll(h);
+  };
+
+  if (!row_start(h, program)) return false;
+  h.run_until_done();
+  h.final_checks();
+  watch.poll(h);
+
+  // Completion, or the segments never requested
+  for (size_t n = 0; n < loads.size(); n++) {
+    const LapLoad &load_state = loads[n];
+    const LapCase &lap        = load_state.lap;
+    std::string    name       = "load " + std::to_string(n) + ", " + lap.name + ",";
+    auto     at        = [&load_state](uint64_t cycle) { return (long long)(cycle - load_state.first_ar); };
+    uint64_t completed = h.cmpl_cycles.size() > load_state.index ? h.cmpl_cycles[load_state.index] : 0;
+    unsigned missing   = 0;
+    unsigned low       = ~0u;
+    unsigned high      = 0;
+    unsigned wanted    = 0;
+    for (size_t k = 0; k < load_state.pieces.size(); k++) {
+      const LapPiece &piece = load_state.pieces[k];
+      if (!load_state.active[piece.segment]) continue;
+      wanted++;
+      if (load_state.requested[k]) continue;
+      missing++;
+      low  = std::min(low, piece.segment);
+      high = std::max(high, piece.segment);
+    }
+    std::printf("load %zu from its first AR: %u ARs for %u active pieces, last AR at %lld, "
+                "completed at %lld\n",
+                n, load_state.ars, wanted, at(load_state.last_ar), completed ? at(completed) : -1ll);
+    if (!completed) {
+      std::string what = name + " never completed: ";
+      what += missing ? "no AR for " + std::to_string(missing) + " active pieces of segments " +
+                            std::to_string(low) + " to " + std::to_string(high)
+                      : "every active piece was requested";
+      what += ", mem_idle_o " + std::to_string(int(h.mem_idle())) + ", " +
+              std::to_string(h.reads_outstanding()) + " reads outstanding";
+      h.checker.fail(h.cycle(), what);
+      break;
+    }
+    h.checker.expect(completed - load_state.first_ar <= lap.bound, completed,
+                     name + " completed " + std::to_string(completed - load_state.first_ar) +
+                         " cycles after its first AR, limit " + std::to_string(lap.bound));
+    h.checker.expect(missing == 0, h.cycle(),
+                     name + " " + std::to_string(missing) + " active pieces never requested");
+  }
+  if (h.cmpl_cycles.size() > loads.back().index && h.cmpl_cycles[loads.back().index])
+    watch.expect_all_reported(h);
+
+  if (directed) {
+    const ReadHold &rule = h.read_holds[held_rule];
+    auto at = [&loads](uint64_t cycle) { return (long long)(cycle - loads[0].first_ar); };
+    std::printf("held read of segment %u piece %u (row %u): AR at %lld, answered from %lld, "
+                "RLAST at %lld\n",
+                held->segment, held->piece, held_row, at(rule.ar_cycle), at(released),
+                at(rule.rlast_cycle));
+    h.checker.expect(rule.taken == 1 && rule.answered == 1 && released > rule.ar_cycle,
+                     h.cycle(), "read of row " + std::to_string(held_row) +
+                                    " not held from its AR and answered once");
+    h.checker.expect(released && short_rows == 0 && past_rows == 0, released,
+                     "ring not full at the release: " + std::to_string(short_rows) +
+                         " active pieces up to row " + std::to_string(lap_row) +
+                         " without an AR, " + std::to_string(past_rows) + " past it with one");
+  }
+  return !h.checker.failed();
+}
+
+}  // namespace
+
+// vlse8.v at LMUL 4 with a 64-byte stride takes one row per element, and
+// element 127 is masked off. Element 64's read is answered 472 cycles after
+// the first AR, so the ring is full with rows 64 to 127 when the skip of
+// element 127 goes out.
+bool test_ring_lap_skip(Harness &h) {
+  LapCase lap;
+  lap.name   = "vlse8.v";
+  lap.lmul   = 2;
+  lap.vl     = 200;
+  lap.base   = kRowOlder;
+  lap.stride = 64;
+  lap.skip   = 127;
+  lap.bound  = 2000;
+  return run_ring_lap(h, {lap}, 472);
+}
+
+// The same at LMUL 8 and vl 400, with the skip at row 255, element 192's
+// read held and both policies agnostic. The 144 rows past the skip are more
+// than the ring can take before the skip's row is freed.
+bool test_ring_lap_skip_second(Harness &h) {
+  LapCase lap;
+  lap.name   = "vlse8.v";
+  lap.lmul   = 3;
+  lap.vl     = 400;
+  lap.vta    = true;
+  lap.vma    = true;
+  lap.base   = kRowOlder;
+  lap.stride = 64;
+  lap.lap    = 2;
+  lap.skip   = 255;
+  lap.bound  = 2000;
+  return run_ring_lap(h, {lap});
+}
+
+// vlsseg2e8.v whose segments start at byte 31 of a block, so each takes two
+// rows. Segment 63, masked off, takes rows 126 and 127 while the read of
+// segment 32's first block is held.
+bool test_ring_lap_skip_segment(Harness &h) {
+  LapCase lap;
+  lap.name   = "vlsseg2e8.v";
+  lap.nf     = 2;
+  lap.lmul   = 2;
+  lap.vl     = 200;
+  lap.vta    = true;
+  lap.base   = kRowOlder + 31;
+  lap.stride = 64;
+  lap.skip   = 63;
+  lap.bound  = 3000;
+  return run_ring_lap(h, {lap});
+}
+
+// Six vlse32.v at SEW 8 and LMUL 2, each with a stride of -64 from 2 bytes
+// below a block boundary in its own 8 KiB, so every element takes two rows
+// and element 63's second is row 127. Each mask is random with element 63
+// off, and every read is answered 20 to 300 cycles after its AR. A load
+// meets the full ring at its skip only on some seeds, so one run has six.
+bool test_ring_lap_random(Harness &h) {
+  std::vector<LapCase> laps;
+  for (unsigned n = 0; n < kLapRandoms; n++) {
+    LapCase lap;
+    lap.name    = "vlse32.v";
+    lap.eew     = 32;
+    lap.lmul    = 1;
+    lap.vl      = 108;
+    lap.vta     = h.rng.chance(0.5);
+    lap.vma     = h.rng.chance(0.5);
+    lap.base    = kData + kLapRegion * (n + 1) + 64 * 107 + 32 * h.rng.range(1, 39) - 2;
+    lap.stride  = -64;
+    lap.reg     = 8 * (n % 3 + 1);
+    lap.skip    = 63;
+    lap.bound   = 10000;
+    lap.random  = true;
+    lap.density = 0.9;
+    laps.push_back(lap);
+  }
+  return run_ring_lap(h, laps);
+}
+
 }  // namespace tb
