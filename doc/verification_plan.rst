@@ -46,6 +46,8 @@ The harness contains the following models.
        cycles after the handshake of its own AW and holds AWREADY low for 0
        to N cycles after every AW handshake, so W waits behind its AW and AW
        waits while W is offered. Both delays are drawn from the test seed.
+       ``+read_latency=MIN:MAX`` answers every read MIN to MAX cycles after
+       its AR, drawn per read, in place of the latency that the test chose.
        Directed tests can also hold chosen reads (by address or ARID, or
        after the first beats of a burst) while the others keep their
        latency, hold and release B responses one at a time per ID, hold

@@ -121,6 +121,14 @@ Harness::Harness(int argc, char **argv, uint64_t seed)
     else if (std::strncmp(argv[k], "+apb_delay=", 11) == 0) apb_delay = unsigned(std::atoi(argv[k] + 11));
     else if (std::strcmp(argv[k], "+w_after_aw") == 0) axi.w_after_aw = true;
     else if (std::strncmp(argv[k], "+w_hold=", 8) == 0) axi.w_hold = unsigned(std::atoi(argv[k] + 8));
+    else if (std::strncmp(argv[k], "+read_latency=", 14) == 0) {
+      unsigned low = 0, high = 0;
+      if (std::sscanf(argv[k] + 14, "%u:%u", &low, &high) != 2 || low < 1 || high < low) {
+        std::fprintf(stderr, "+read_latency=MIN:MAX needs 1 <= MIN <= MAX\n");
+        std::exit(2);
+      }
+      axi.read_spread = std::make_pair(low, high);
+    }
   top_.reset(new Vncv_tb(context_.get()));
   // A strided store through x0 whose segment lies inside one 32-byte block
   // writes all its elements as one beat, so each byte is expected once, with
@@ -1326,6 +1334,12 @@ void Harness::axi_update() {
     txn->len     = top_->ar_len_o;
     txn->ready_cycle = cycle_ + latency;
     if (read_latency) txn->ready_cycle = cycle_ + read_latency(txn->id, txn->addr, txn->len);
+    if (axi.read_spread) {
+      uint64_t drawn   = rng.range(axi.read_spread->first, axi.read_spread->second);
+      txn->ready_cycle = cycle_ + drawn;
+      spread_low       = std::min(spread_low, drawn);
+      spread_high      = std::max(spread_high, drawn);
+    }
     if (on_read_address) on_read_address(txn->id, txn->addr, txn->len);
     uint64_t start = txn->addr & ~uint64_t(kBeat - 1);
     uint64_t end   = start + uint64_t(kBeat) * (txn->len + 1) - 1;

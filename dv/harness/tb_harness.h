@@ -43,6 +43,11 @@ struct AxiConfig {
   // Set by +w_hold=N. Each burst takes W beats only from 1 to N + 1 cycles
   // after its own AW handshake, and AW stays low 0 to N cycles after each one.
   std::optional<unsigned> w_hold;
+
+  // Set by +read_latency=MIN:MAX. Every read answers MIN to MAX cycles after
+  // its AR, in place of the latency that the test chose. Held reads still
+  // follow their rule.
+  std::optional<std::pair<unsigned, unsigned>> read_spread;
 };
 
 struct MmuConfig {
@@ -347,6 +352,10 @@ class Harness {
 
   // Most read IDs outstanding at the AXI port since the last clear
   unsigned reads_peak = 0;
+
+  // Shortest and longest read latency drawn under +read_latency
+  uint64_t spread_low  = UINT64_MAX;
+  uint64_t spread_high = 0;
 
   // Held reads, and the latency of every other read when read_latency is set
   std::vector<ReadHold> read_holds;

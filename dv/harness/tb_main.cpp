@@ -48,6 +48,12 @@ int main(int argc, char **argv) {
   if (harness.axi.w_hold)
     std::printf("w_hold %u: W held %llu cycles, AW held %llu cycles\n", *harness.axi.w_hold,
                 (unsigned long long)harness.w_held_cycles, (unsigned long long)harness.aw_held_cycles);
+  if (harness.axi.read_spread)
+    std::printf("read_latency %u:%u: %llu reads, %llu to %llu cycles, %u outstanding at most\n",
+                harness.axi.read_spread->first, harness.axi.read_spread->second,
+                (unsigned long long)harness.ar_count,
+                (unsigned long long)(harness.ar_count ? harness.spread_low : 0),
+                (unsigned long long)harness.spread_high, harness.reads_peak);
   std::printf("%s %s seed %llu: %llu cycles, %llu checks, %llu errors\n", passed ? "PASS" : "FAIL",
               name.c_str(), (unsigned long long)seed, (unsigned long long)harness.cycle(),
               (unsigned long long)harness.checker.checks, (unsigned long long)harness.checker.failures);
