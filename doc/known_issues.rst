@@ -123,6 +123,20 @@ signature stays in the suite. The sweeps on recent RTL are given below.
        ``lost_write_chained``, each with ``+w_hold=8`` and without
      - 1,080
      - All passed
+   * - 7984722
+     - Seeds 1000 to 1019 of 43 memory, speculation and FP reduction test
+       configurations, seeds 1000 to 1059 of ``row_reuse_random``,
+       ``mem_strided``, ``mem_segment`` and ``mem_backpressure`` with
+       ``+read_latency=20:300``
+     - 1,100
+     - All passed
+
+The tests of the last sweep did not reach the hang of a masked strided load
+whose skip falls on its 128th load buffer row while the ring is full, which
+the load table of 0bee9aa has. On that commit, seeds 1000 to 1009 of the 43
+configurations and seeds 1000 to 1019 of the four tests with and without
+``+read_latency=20:300`` passed all 590 runs, so that case needs a directed
+test.
 
 3 Features not built
 ====================
