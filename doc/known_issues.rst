@@ -131,13 +131,6 @@ signature stays in the suite. The sweeps on recent RTL are given below.
      - 1,100
      - All passed
 
-The tests of the last sweep did not reach the hang of a masked strided load
-whose skip falls on its 128th load buffer row while the ring is full, which
-the load table of 0bee9aa has. On that commit, seeds 1000 to 1009 of the 43
-configurations and seeds 1000 to 1019 of the four tests with and without
-``+read_latency=20:300`` passed all 590 runs, so that case needs a directed
-test.
-
 3 Features not built
 ====================
 
@@ -469,6 +462,15 @@ of them fails a test today.
        directed ``row_reuse_*`` tests and the memory unit cases
        ``row_return_masked``, ``row_return_fault`` and
        ``expiry_reused_rows`` reach it.
+   * - Ring laps in random runs
+     - The general random memory tests do not reach a skip of a strided
+       load at a multiple of 128 rows with the ring full. With the load
+       table of a design that hangs on it, seeds 1000 to 1009 of the 43
+       sweep configurations and seeds 1000 to 1019 of ``row_reuse_random``,
+       ``mem_strided``, ``mem_segment`` and ``mem_backpressure`` with and
+       without ``+read_latency=20:300`` passed all 590 runs. Only the
+       ``ring_lap_*`` tests, whose loads are shaped to reach it, and the
+       memory unit case ``skip_ring_lap`` do.
    * - Expiry of a partly delivered read
      - An expired read marks the rows from its next row to the end of its
        burst without looking at their pending bits, because every row a
