@@ -221,7 +221,7 @@ instruction of the V extension that the interface calls legal executes.
 The following table gives each target of the requirements with its
 measured figure and the make target that measured it. The bandwidth, FMA
 chain, kill, gather and reads-outstanding figures were measured by their
-rows of ``make test`` on commit 7525467.
+rows of ``make test`` on commit a5a0f1b.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -268,8 +268,8 @@ rows of ``make test`` on commit 7525467.
        ``ncv_mem``. The paths of the unbuffered reset are left out
        (section 3). The linked run has not been repeated since the head
        record of the load table was given a reset (commit 275f6f3) and the
-       memory unit changed after it. ``make synth UNIT=ncv_mem`` on commit
-       7525467 meets with 115.8 ps at WC. One unit run shows negative slack
+       memory unit changed after it. ``make synth UNIT=ncv_mem`` on the RTL
+       of commit 60399a9 meets with 21.7 ps at WC. One unit run shows negative slack
        from an input at the full 750 ps input budget, ``ncv_issue``
        (-160.2 ps, to an output that the whole design leaves unloaded). Only the linked run signs off the clock.
        After placement ``ncv_ras``, ``ncv_dispatch``, ``ncv_rename``, the
@@ -278,16 +278,14 @@ rows of ``make test`` on commit 7525467.
        ``ncv_ialu_alu_lane`` and ``ncv_mem_wr_ids`` (section 3).
    * - Mutants
      - 64 of 65 killed
-     - ``make mutants`` in ``bash .ci/run`` on commit 7525467, 1,874 s at
-       six jobs. Every row of ``targeted.tsv`` is killed. Row 25 of
+     - ``make mutants`` in ``bash .ci/run`` on commit a5a0f1b, 4,595 s at
+       six jobs on a machine also running synthesis. Every row of ``targeted.tsv`` is killed. Row 25 of
        ``table.tsv`` survives and is waived as equivalent. It is proved
        sequentially equivalent at the product configuration by ``make
        mutant-equiv`` on commit e1d5d87 (Yosys ``equiv_simple`` on paired
        registers and ABC ``dsec``, 60 s for the row and 180 s with the
        control fault), which is kept out of CI (``dv/mutants/README.rst``
-       section 4.2). The read-out and the gather walk of ``ncv_mem``
-       changed after the CI run, and of the rows on those files only 59
-       and 60 were run again (``doc/verification_plan.rst`` section 7).
+       section 4.2).
    * - Coverage
      - 99.2 % lines, 99.1 % branches
      - Meets 90 % of each (``make coverage`` on commit 1a69887, top-level

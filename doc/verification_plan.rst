@@ -277,13 +277,14 @@ as failed but does not fail the build. Any other failure, build error,
 crash or time-out fails the build. A single test is run with
 ``python3 dv/run_tests.py --only REGEX --no-build`` after ``make sim``.
 
-``bash .ci/run`` on a clean clone of commit 7525467, with an empty HOME,
-passed in 48 minutes 16 seconds on a machine that was also running a
-synthesis of ``ncv_mem`` during the first ten minutes. The parts took the
-times below, read from the run's log and the time stamps of its build
-folders.
+``bash .ci/run`` on a clean clone of commit a5a0f1b, with an empty HOME,
+passed in 118 minutes 19 seconds on a machine that was also running the
+synthesis of every unit for the whole run (a load of about 3 on two cores).
+The same run took 48 minutes on commit 7525467 with a synthesis in its
+first ten minutes only. The parts took the times below, read from the
+run's log and the time stamps of its build folders.
 
-.. list-table:: CI run time on commit 7525467
+.. list-table:: CI run time on commit a5a0f1b
    :header-rows: 1
    :widths: 40 20 40
 
@@ -294,20 +295,20 @@ folders.
      - under 1 min
      -
    * - ``make lint``
-     - under 1 min
+     - 2 min
      -
    * - ``make test``
-     - 14 min
-     - 203 passed, ``reads_outstanding`` failed as listed
+     - 34 min
+     - 209 passed, ``reads_outstanding`` failed as listed
    * - ``make elab``
      - under 1 min
      -
    * - ``make formal FORMAL_JOBS=4``
-     - 2 min
-     - 19 of 19 passed, 110 s of proofs
+     - 5 min
+     - 19 of 19 passed, 267 s of proofs
    * - ``make mutants MUTANT_JOBS=6``
-     - 31 min
-     - 1,874 s, 64 of 65 killed, row 25 waived
+     - 77 min
+     - 4,595 s, 64 of 65 killed, row 25 waived
 
 3 Tests
 =======
@@ -1116,7 +1117,7 @@ backpressure), with the host committing in the completion cycle.
 ``kill_latency`` and ``reads_outstanding`` answer every read after 400
 cycles, so that the reads stay outstanding. Each figure is printed by its row
 of ``make test``, and the results below were measured by those rows on commit
-7525467. The following table gives the definition of each figure, its target
+a5a0f1b. The following table gives the definition of each figure, its target
 and that result.
 
 .. list-table:: Targets
@@ -1168,7 +1169,7 @@ so its first appearance identifies it.
 
 The following rows print a figure for which the requirements set no target.
 They use the memory mode of the targets and pass when their results match
-the model. The results below were measured by those rows on commit 7525467.
+the model. The results below were measured by those rows on commit a5a0f1b.
 
 .. list-table:: Reported figures
    :header-rows: 1
@@ -1403,7 +1404,7 @@ both tables are waived, each with its reason. The drawing rules, the tests
 of each unit and the per-row results are given in ``dv/mutants/README.rst``.
 
 The following table gives the result of ``make mutants MUTANT_JOBS=6`` in
-``bash .ci/run`` on commit 7525467, both tables whole.
+``bash .ci/run`` on commit a5a0f1b, both tables whole.
 
 .. list-table:: Mutation results
    :header-rows: 1

@@ -64,7 +64,7 @@ the flow not yet done.
 
 The following figures were measured on this repository. Each names the make
 target that produced it. The five performance figures and the reads
-outstanding were measured by their rows of `make test` on commit 7525467.
+outstanding were measured by their rows of `make test` on commit a5a0f1b.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
@@ -75,8 +75,8 @@ outstanding were measured by their rows of `make test` on commit 7525467.
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from vle64.v loads that each cross a 128-byte boundary. Not met by a vle64.v stream at LMUL 2, which keeps 16 (`doc/known_issues.rst`) | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
 | Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 31.7 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,362,881 cells (RTL of commit 0cbe9ad, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
-| Proofs of register ownership in rename, commit order and AXI ID pools at small sizes, and of the response entries of both memory engines at full size | 19 of 19 passed, every one unbounded except two covers (`bash .ci/run` on commit 7525467) | all pass | `make formal` |
-| Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit 7525467 (1,874 s at six jobs): row 25 waived as equivalent, proved by `make mutant-equiv` on commit e1d5d87 (Yosys and ABC `dsec`, product configuration, 180 s) | 65, at most two waived | `make mutants` |
+| Proofs of register ownership in rename, commit order and AXI ID pools at small sizes, and of the response entries of both memory engines at full size | 19 of 19 passed, every one unbounded except two covers (`bash .ci/run` on commit a5a0f1b) | all pass | `make formal` |
+| Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit a5a0f1b (4,595 s at six jobs on a machine also running synthesis): row 25 waived as equivalent, proved by `make mutant-equiv` on commit e1d5d87 (Yosys and ABC `dsec`, product configuration, 180 s) | 65, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.2 % lines, 99.1 % branches (commit 1a69887, per unit in `doc/verification_plan.rst` section 5) | 90 % | `make coverage` |
 | Layout of every unit at 400 MHz | Not met. `ncv_ras`, `ncv_dispatch` and `ncv_rename` at full size and `ncv_rob` and `ncv_agu` at reduced sizes routed with 0 DRC and no negative slack, and the lane modules of `ncv_ialu` and `ncv_fpu` listed in `syn/README.rst` section 6.3. `ncv_vrf` has failed three attempts, and `ncv_issue`, `ncv_perm` and `ncv_mem` are past what the flow routes on this machine even at their smallest configurations (`doc/known_issues.rst`) | every unit, no negative slack | `make pnr UNIT=<unit>` |
 
