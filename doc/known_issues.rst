@@ -147,7 +147,7 @@ instruction of the V extension that the interface calls legal executes.
      - The flat ``make synth`` of ``ncv_top`` was stopped by the operating
        system at 10.2 GB. The full design is synthesized bottom up by
        ``make synth-hier``, whose linked netlist of the RTL of commit
-       0cbe9ad meets at WC and BC (``syn/README.rst`` section 6.4).
+       60399a9 meets at WC and BC (``syn/README.rst`` section 6.4).
    * - Reset distribution
      - The synchronized reset of the top level drives about 128,800 reset
        pins and the gating of the port handshakes. Before placement it has
@@ -260,16 +260,14 @@ rows of ``make test`` on commit a5a0f1b.
        right before its gather, reaches 0.474, because each gather waits for
        its index load.
    * - 400 MHz
-     - 31.7 ps
+     - 147.5 ps
      - Meets at WC and BC on the linked full netlist before placement
-       (``make synth-hier`` on the RTL of commit 0cbe9ad,
-       ``syn/README.rst`` section 6.4), with 31.7 ps of setup slack at WC
+       (``make synth-hier`` on the RTL of commit 60399a9, the present RTL,
+       ``syn/README.rst`` section 6.4), with 147.5 ps of setup slack at WC
+       inside ``ncv_ialu`` and 239.8 ps on the worst path between units,
        from the flush output of ``ncv_rob`` into the free row count of
        ``ncv_mem``. The paths of the unbuffered reset are left out
-       (section 3). The linked run has not been repeated since the head
-       record of the load table was given a reset (commit 275f6f3) and the
-       memory unit changed after it. ``make synth UNIT=ncv_mem`` on the RTL
-       of commit 60399a9 meets with 21.7 ps at WC. One unit run shows negative slack
+       (section 3). One unit run shows negative slack
        from an input at the full 750 ps input budget, ``ncv_issue``
        (-160.2 ps, to an output that the whole design leaves unloaded). Only the linked run signs off the clock.
        After placement ``ncv_ras``, ``ncv_dispatch``, ``ncv_rename``, the

@@ -74,7 +74,7 @@ outstanding were measured by their rows of `make test` on commit a5a0f1b.
 | Kill to next correct-path issue, 48 reads outstanding | 3 cycles | 6 cycles | `make test` (`kill_latency`) |
 | vluxei64 gather, indices uniform over 1 MiB, index register loaded ahead | 0.768 elements per cycle (0.474 with each index load right before its gather) | 0.75 elements per cycle | `make test` (`gather`) |
 | Reads outstanding | 48 from one gather or from vle64.v loads that each cross a 128-byte boundary. Not met by a vle64.v stream at LMUL 2, which keeps 16 (`doc/known_issues.rst`) | 48 | `make test` (`reads_outstanding`, `kill_latency`) |
-| Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 31.7 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,362,881 cells (RTL of commit 0cbe9ad, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
+| Full design at 400 MHz before placement, every unit synthesized and the netlists linked and timed as one | meets: worst setup slack 147.5 ps at the slow corner (WC) and 658.8 ps at the fast corner (BC), 1,363,849 cells (RTL of commit 60399a9, `syn/README.rst` section 6.4). The paths of the unbuffered top-level reset are timed only after layout | 0 ps | `make synth-hier` |
 | Proofs of register ownership in rename, commit order and AXI ID pools at small sizes, and of the response entries of both memory engines at full size | 19 of 19 passed, every one unbounded except two covers (`bash .ci/run` on commit a5a0f1b) | all pass | `make formal` |
 | Deliberate test bugs (mutants) killed | 64 of 65 in `bash .ci/run` on commit a5a0f1b (4,595 s at six jobs on a machine also running synthesis): row 25 waived as equivalent, proved by `make mutant-equiv` on commit e1d5d87 (Yosys and ABC `dsec`, product configuration, 180 s) | 65, at most two waived | `make mutants` |
 | Line and branch coverage of the top-level suite | 99.2 % lines, 99.1 % branches (commit 1a69887, per unit in `doc/verification_plan.rst` section 5) | 90 % | `make coverage` |
